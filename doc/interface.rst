@@ -1,0 +1,193 @@
+Interface specification
+=======================
+
+Tsurugi-TPC is a single-clock block. The host programs a job's mode over APB and submits it with a tag, the detector streams the frame's soft samples on the input stream, and the decoded information symbols leave on the output stream followed by a status beat. The same status is queued for the host. The decoding itself is specified in the chapter "Decoding algorithm".
+
+Ports
+-----
+
+==================  =====  ======  ==============================================================
+port                dir    width   meaning
+==================  =====  ======  ==============================================================
+clk                 in     1       clock, 480 MHz
+rst_n               in     1       synchronous reset, active low
+s_apb_paddr         in     12      byte address, bits 1:0 ignored
+s_apb_psel          in     1
+s_apb_penable       in     1
+s_apb_pwrite        in     1
+s_apb_pwdata        in     32
+s_apb_pstrb         in     4       byte enables of a write
+s_apb_pprot         in     3       ignored
+s_apb_pready        out    1
+s_apb_prdata        out    32
+s_apb_pslverr       out    1
+s_axis_tdata        in     64      twelve 5-bit samples
+s_axis_tvalid       in     1
+s_axis_tready       out    1
+s_axis_tlast        in     1       last beat of a frame
+s_axis_tuser        in     1       first beat of a frame
+m_axis_tdata        out    64      packed information symbols, or the status beat
+m_axis_tvalid       out    1
+m_axis_tready       in     1
+m_axis_tlast        out    1       status beat
+m_axis_tuser        out    1       status beat
+irq                 out    1       level interrupt
+==================  =====  ======  ==============================================================
+
+Both streams follow AXI4-Stream: a beat transfers in a cycle with tvalid and tready high, and a source holds its beat until it transfers.
+
+Reset
+-----
+
+The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken.
+
+The detector is not reset with the block and may be in the middle of a frame. After reset the input discards beats until one carries s_axis_tuser, so the tail of an old frame never pairs with a new job.
+
+Input stream
+------------
+
+A frame is the n x n x 6 channel samples of one page, in row-major bit order. Sample q = 6(i n + j) + b is bit b of symbol (i, j). Beat t carries samples 12t to 12t+11, sample 12t+u in tdata[5u+4:5u], so each beat holds two symbols. Bits 63:60 are ignored. A frame has ceil(n^2 / 2) beats, and for odd n the second symbol of the last beat (bits 59:30) is ignored.
+
+The first beat of a frame has s_axis_tuser high and the last has s_axis_tlast high.
+
+Frames pair with jobs in submission order. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded, and a beat with s_axis_tuser opens the job's frame. Inside an open frame s_axis_tuser is ignored. The input also holds s_axis_tready low while both sample buffers are in use.
+
+=================  ==================================================================
+event              outcome
+=================  ==================================================================
+tlast early        the missing samples read as zero, the frame decodes, status flags a length error
+tlast late         the beats after the last one are accepted and dropped up to tlast, status flags a length error
+no tlast at all    the frame stays open and the input keeps dropping beats until one carries tlast
+=================  ==================================================================
+
+The input stalls only for the reasons above. It never stalls in the middle of a frame, so the detector sees at most one idle cycle between frames.
+
+Output stream
+-------------
+
+For a decoded job the output carries the information symbols D(i, j) of the final decision, for i and j below k, in row-major order. Symbol q = i k + j occupies stream bits 6q to 6q+5, LSB first, and beat t carries stream bits 64t to 64t+63. The last data beat is zero-padded. Data beats have tuser and tlast low. The frame ends with one status beat that has m_axis_tuser and m_axis_tlast high.
+
+==========  =====================================
+bits        status beat
+==========  =====================================
+31:0        status word, with bit 31 set
+37:32       n
+45:40       k
+others      zero
+==========  =====================================
+
+A frame with k = 56 has 294 data beats and a status beat. An aborted job sends nothing on the output.
+
+Frames leave in submission order. m_axis_tready may be held low for any time, and the decoder goes on decoding into its second decision buffer until both are full.
+
+Status word
+-----------
+
+=======  =============  ==============================================================
+bits     field          meaning
+=======  =============  ==============================================================
+7:0      TAG            the job's tag
+12:8     HI_USED        half-iterations run, 0 to 16
+13       CONVERGED      every row and column of the final decision is a codeword and no word failed
+14       ABORTED        the job was aborted
+15       LEN_ERR        the frame's tlast came early or late
+21:16    FAILED         words of the final half-iteration in which no test pattern was valid
+31       VALID          set in every queued status; clear only when STATUS is read empty
+=======  =============  ==============================================================
+
+Every accepted job posts exactly one status, in submission order. A job aborted before its decode started reports HI_USED = 0, CONVERGED = 0 and FAILED = 0.
+
+Registers
+---------
+
+The registers are 32 bits wide at word addresses. An access to an address not listed completes with s_apb_pslverr high, reads zero and changes nothing. s_apb_pready is high in every cycle outside reset, so every access takes two cycles. s_apb_pstrb selects the bytes written in the read-write registers. A write to SUBMIT or ABORT acts whatever s_apb_pstrb holds. Writes to read-only registers are ignored without error, and write-only registers read as zero.
+
+==========  ======  ======  ===========================================================
+offset      name    access  contents
+==========  ======  ======  ===========================================================
+0x000       ID      RO      0x54535231
+0x004       MODE    RW      staged mode, fields below
+0x008       BYPASS  RW      THRESHOLD [4:0], reset 31
+0x010       ALPHA0  RW      alpha entry e (e = 0 to 7) in [4e+3:4e], reset 0
+0x014       ALPHA1  RW      alpha entries 8 to 15 likewise, reset 0
+0x018       BETA0   RW      beta entry e (e = 0 to 3) in [8e+4:8e], reset 0
+0x01C       BETA1   RW      beta entries 4 to 7 likewise
+0x020       BETA2   RW      beta entries 8 to 11 likewise
+0x024       BETA3   RW      beta entries 12 to 15 likewise
+0x028       SUBMIT  WO      TAG [7:0]: submits a job with the staged mode
+0x02C       ABORT   WO      writing 1 to bit 0 requests an abort
+0x030       STATUS  RO      reading pops the oldest status word
+0x034       LEVEL   RO      JOBS [2:0], STATUS_LEVEL [11:8], DECODING [16]
+0x038       IRQ_ST  RW1C    interrupt causes, below
+0x03C       IRQ_EN  RW      interrupt enables, same bits, reset 0
+==========  ======  ======  ===========================================================
+
+The unused bits of every register read as zero.
+
+=========  =====  ==========  ======================================
+MODE field bits   reset       legal values
+=========  =====  ==========  ======================================
+N          5:0    63          32 to 63
+R          10:8   7           3, 5 or 7
+P          14:12  4           3, 4 or 5
+CAP        20:16  8           1 to 16
+EARLY_STOP 24     1
+BYPASS_EN  25     0
+=========  =====  ==========  ======================================
+
+Jobs
+----
+
+A write to SUBMIT copies MODE, BYPASS, the alpha and beta tables and the tag into a free entry of the four-entry job queue, so the staging registers can be rewritten at once and consecutive frames can differ. A submit is refused, with s_apb_pslverr and no other effect on the queue, when the queue is full (cause SUBMIT_OVF) or the staged mode has an illegal value (cause MODE_ERR). A job holds its queue entry from submission until its decode starts.
+
+LEVEL.JOBS counts the jobs that hold a queue entry, STATUS_LEVEL the queued status words (0 to 8) and DECODING is set while a frame decodes.
+
+A frame decodes once it is fully loaded, the engines are free and a decision buffer is free. Loading, decoding and output overlap, so with the output stream ready a new frame can load while the previous one decodes and the one before it leaves.
+
+Status queue
+------------
+
+The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns a word with VALID clear and changes nothing.
+
+Abort
+-----
+
+A write of 1 to ABORT bit 0 registers an abort request, which is resolved in the next cycle. The target is the oldest job that has neither finished decoding nor already been aborted. If there is no such job, the request has no effect.
+
+==================  =================================================================================
+target state        outcome
+==================  =================================================================================
+waiting or loading  its frame is consumed from the input through tlast and dropped, and when its turn comes it posts its status with ABORTED set and HI_USED = 0
+decoding            dispatch stops, the words in flight finish, and the status reports ABORTED and the half-iterations completed
+==================  =================================================================================
+
+An aborted job sends nothing on the output. When the resolution meets a decode start in the same cycle, the start takes effect first and the abort marks the job that has just started decoding. When it meets a decode end, the end takes effect first, the finished frame is sent normally, and the abort marks the next job.
+
+Two abort writes resolve one after the other, so they mark two different jobs.
+
+Interrupt
+---------
+
+irq is high while any enabled cause is set.
+
+======  ============  =====================================================================
+bit     cause         set by
+======  ============  =====================================================================
+0       STATUS_AVAIL  the status queue is not empty; it follows the queue and ignores a write
+1       SUBMIT_OVF    a submit to a full queue; sticky, cleared by writing 1
+2       LEN_ERR       a frame whose tlast came early or late; sticky, cleared by writing 1
+3       MODE_ERR      a submit with an illegal staged mode; sticky, cleared by writing 1
+======  ============  =====================================================================
+
+Where requests meet
+-------------------
+
+=============================================  ==================================================================
+meeting                                        outcome
+=============================================  ==================================================================
+SUBMIT write and decode start in one cycle     both take effect; the freed entry is usable from the next cycle, so a full queue still refuses the write
+STATUS read and a status push in one cycle     both take effect; an empty queue with a push returns VALID clear and keeps the pushed word
+IRQ_ST write and a cause set in one cycle      the cause is set
+ABORT write and a decode start or end          as in "Abort": the start or end first
+reset and any transfer                         reset wins; nothing transfers while rst_n is low
+=============================================  ==================================================================
