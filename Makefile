@@ -1,0 +1,62 @@
+# Tsurugi-TPC build and checks
+include tools/tools.mk
+
+SHELL := /bin/bash
+BUILD := build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+RTL_F := rtl/tsr.f
+MACRO_F := dv/macros.f
+MACRO_MODELS := $(wildcard dv/macros/*.v)
+TOP := tsr_top
+SHIPPED_ENGINES := 4 1
+
+# fill the simulator template: files, top, seed, extra arguments
+sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files},$(foreach f,$(1),$(SIM_FILELIST_OPT) $(f)),$(SIM_TEMPLATE)))))
+
+.PHONY: all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
+
+all: ci
+
+ci: lint test elab
+
+# Lint: every shipped build through Verilator -Wall and slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for engines in $(SHIPPED_ENGINES); do \
+	  echo "verilator lint, ENGINES=$$engines"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(MACRO_F) \
+	    --top-module $(TOP) -GENGINES=$$engines || exit 1; \
+	done
+
+lint-slang:
+	@for engines in $(SHIPPED_ENGINES); do \
+	  echo "slang lint, ENGINES=$$engines"; \
+	  slang -q -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -G ENGINES=$$engines || exit 1; \
+	done
+
+# Tests: model, unit testbenches, top level in both simulators
+test: test-model test-units test-top test-top-verilator
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+test-units:
+	$(PYTHON) dv/run_units.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt '$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+
+test-top:
+	$(PYTHON) dv/run_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt '$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+
+test-top-verilator:
+	$(PYTHON) dv/run_tests.py --verilator --smoke --jobs $(JOBS)
+
+# Synthesis read of the whole design
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(call ELAB_CMD,$(TOP),$(MACRO_MODELS),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/elab.log
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers of the shipped builds, each with its reason
