@@ -1,7 +1,7 @@
 `include "tsr_defs.vh"
 
 // Unit testbench of the register file, job queue and status queue
-module tb_host;
+module tb_host_unit;
 
   // Clock and reset
   reg clk;
@@ -451,7 +451,7 @@ module tb_host;
     for (k = 0; k < 4; k = k + 1) begin
       modes[k] = random_mode();
       stage_mode(modes[k]);
-      if (k == 0) $display("tb_host: first mode %h", mode_word(modes[k]));
+      if (k == 0) $display("tb_host_unit: first mode %h", mode_word(modes[k]));
       expect_read(MODE, mode_word(modes[k]), "staged MODE");
       apb_write(SUBMIT, 32'hFFFF_FF00 | 32'(8'hA0 + k), 4'b0000, 1'b0, "submit");
       expect_read(LEVEL, level_word(3'(k + 1), 0, 0), "LEVEL.JOBS after submit");
@@ -849,11 +849,11 @@ module tb_host;
     test_decoding_and_reset();
 
     if (failed == 0 && passed > 0) begin
-      $display("tb_host: %0d passed, %0d failed", passed, failed);
+      $display("tb_host_unit: %0d passed, %0d failed", passed, failed);
       $display("TEST PASSED tb_host");
     end else begin
-      $display("tb_host: %0d passed, %0d failed", passed, failed);
-      $error("TEST FAILED tb_host: %0d checks failed", failed);
+      $display("tb_host_unit: %0d passed, %0d failed", passed, failed);
+      $error("TEST FAILED tb_host_unit: %0d checks failed", failed);
     end
     $finish;
   end
@@ -861,7 +861,7 @@ module tb_host;
   // Watchdog
   initial begin
     #2000000;
-    $error("TEST FAILED tb_host: watchdog");
+    $error("TEST FAILED tb_host_unit: watchdog");
     $finish;
   end
 
