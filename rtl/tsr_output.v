@@ -1,0 +1,261 @@
+// Output unit: sends each completed decision half as packed information symbols and a
+// status beat, one frame record at a time, halves in strict alternation from half 0.
+// Reads of four symbols go out one a cycle while the bit accumulator has room, and
+// full 64-bit beats leave through a single output register. The status word is pushed
+// in the cycle the status beat transfers, and an aborted record only pushes its status.
+`include "tsr_defs.vh"
+
+module tsr_output (
+    input clk,
+    input rst_n,
+    input [1:0] rec_valid,
+    input [2*`TSR_REC_W-1:0] rec,
+    output rec_release,
+    output rec_release_half,
+    output out_rd_en,
+    output out_rd_half,
+    output [5:0] out_rd_row,
+    output [3:0] out_rd_colgrp,
+    input out_rd_valid,
+    input [23:0] out_rd_data,
+    output stat_push,
+    output [31:0] stat_data,
+    input stat_full,
+    output [63:0] m_axis_tdata,
+    output m_axis_tvalid,
+    input m_axis_tready,
+    output m_axis_tlast,
+    output m_axis_tuser
+);
+
+  localparam REC_W = `TSR_REC_W;
+  localparam IDX_W = `TSR_IDX_W;
+  localparam SYM_W = `TSR_SYM_W;
+  localparam BEAT_W = 64;
+  localparam READ_SYMS = 4;
+  localparam READ_W = READ_SYMS * SYM_W;
+  localparam GRP_W = 4;
+  localparam CNT_W = 8;
+  // The accumulator holds a beat's backlog, the two reads in flight and one more, so
+  // reads can go out every cycle while the decision to read ignores m_axis_tready.
+  localparam ACC_W = 160;
+
+  localparam [CNT_W-1:0] BEAT_BITS = BEAT_W;
+  localparam [CNT_W-1:0] ROOM = ACC_W - READ_W;
+  localparam [IDX_W-1:0] ONE = 1;
+
+  function [CNT_W-1:0] symbol_bits;
+    input [2:0] syms;
+    begin
+      symbol_bits = {4'd0, syms, 1'b0} + {3'd0, syms, 2'b00};
+    end
+  endfunction
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_DATA = 3'd1;
+  localparam [2:0] ST_STATUS = 3'd2;
+  localparam [2:0] ST_SENT = 3'd3;
+  localparam [2:0] ST_ABORT = 3'd4;
+
+  reg [2:0] state_reg;
+  reg half_reg;
+  reg [IDX_W-1:0] k_reg;
+  reg [IDX_W-1:0] n_reg;
+  reg [31:0] status_reg;
+
+  // Record of the current half
+  wire [REC_W-1:0] head_rec = half_reg ? rec[2*REC_W-1:REC_W] : rec[REC_W-1:0];
+  wire head_valid = rec_valid[half_reg];
+
+  wire [31:0] head_status;
+  assign head_status[`TSR_STAT_TAG] = head_rec[`TSR_REC_TAG];
+  assign head_status[`TSR_STAT_HI] = head_rec[`TSR_REC_HI];
+  assign head_status[`TSR_STAT_CONV] = head_rec[`TSR_REC_CONV];
+  assign head_status[`TSR_STAT_ABORT] = head_rec[`TSR_REC_ABORT];
+  assign head_status[`TSR_STAT_LENERR] = head_rec[`TSR_REC_LENERR];
+  assign head_status[`TSR_STAT_FAIL] = head_rec[`TSR_REC_FAIL];
+  assign head_status[30:22] = 9'd0;
+  assign head_status[`TSR_STAT_VALID] = 1'b1;
+
+  // Read sequence: rows 0..k-1, column groups 0..(k-1)/4
+
+  reg [IDX_W-1:0] row_reg;
+  reg [GRP_W-1:0] grp_reg;
+  reg reads_done_reg;
+  reg [CNT_W-1:0] res_reg;
+
+  wire [IDX_W-1:0] k_last = k_reg - ONE;
+  wire [GRP_W-1:0] grp_last = k_last[IDX_W-1:2];
+  wire at_grp_last = (grp_reg == grp_last);
+  wire at_row_last = (row_reg == k_last);
+  wire [2:0] read_syms = at_grp_last ? {1'b0, k_last[1:0]} + 3'd1 : 3'd4;
+
+  // Bit accumulator
+
+  reg [ACC_W-1:0] acc_reg;
+  reg [CNT_W-1:0] acc_cnt_reg;
+  reg rd_p1_valid_reg;
+  reg rd_p2_valid_reg;
+  reg [2:0] rd_p1_syms_reg;
+  reg [2:0] rd_p2_syms_reg;
+
+  reg [63:0] tdata_reg;
+  reg tvalid_reg;
+  reg tlast_reg;
+
+  wire slot_free = !tvalid_reg || m_axis_tready;
+  wire reads_idle = reads_done_reg && !rd_p1_valid_reg && !rd_p2_valid_reg;
+  wire in_data = (state_reg == ST_DATA);
+  wire emit_full = in_data && slot_free && (acc_cnt_reg >= BEAT_BITS);
+  wire emit_flush = in_data && slot_free && reads_idle && (acc_cnt_reg != 0) &&
+      (acc_cnt_reg < BEAT_BITS);
+  wire emit = emit_full || emit_flush;
+  wire [CNT_W-1:0] emit_bits = emit_full ? BEAT_BITS : emit_flush ? acc_cnt_reg : {CNT_W{1'b0}};
+
+  wire [CNT_W-1:0] res_after_emit = res_reg - emit_bits;
+  wire issue = in_data && !reads_done_reg && (res_reg <= ROOM);
+  wire [CNT_W-1:0] issue_bits = issue ? symbol_bits(read_syms) : {CNT_W{1'b0}};
+
+  // Symbols past the end of the row read as zero
+  reg [READ_W-1:0] arrive_data;
+  integer sym_i;
+
+  always @(*) begin
+    for (sym_i = 0; sym_i < READ_SYMS; sym_i = sym_i + 1) begin
+      arrive_data[sym_i*SYM_W+:SYM_W] = (sym_i < rd_p2_syms_reg) ?
+          out_rd_data[sym_i*SYM_W+:SYM_W] : {SYM_W{1'b0}};
+    end
+  end
+
+  wire [CNT_W-1:0] arrive_bits = out_rd_valid ? symbol_bits(rd_p2_syms_reg) : {CNT_W{1'b0}};
+  wire [ACC_W-1:0] acc_kept = emit ? acc_reg >> BEAT_W : acc_reg;
+  wire [CNT_W-1:0] cnt_kept = acc_cnt_reg - emit_bits;
+  wire [ACC_W-1:0] acc_arrive = {{(ACC_W - READ_W) {1'b0}}, arrive_data} << cnt_kept;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_reg <= {ACC_W{1'b0}};
+      acc_cnt_reg <= {CNT_W{1'b0}};
+      res_reg <= {CNT_W{1'b0}};
+      rd_p1_valid_reg <= 1'b0;
+      rd_p2_valid_reg <= 1'b0;
+    end else begin
+      acc_reg <= out_rd_valid ? acc_kept | acc_arrive : acc_kept;
+      acc_cnt_reg <= cnt_kept + arrive_bits;
+      res_reg <= res_after_emit + issue_bits;
+      rd_p1_valid_reg <= issue;
+      rd_p2_valid_reg <= rd_p1_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    rd_p1_syms_reg <= read_syms;
+    rd_p2_syms_reg <= rd_p1_syms_reg;
+  end
+
+  // Frame sequence
+
+  wire status_load = (state_reg == ST_STATUS) && slot_free && !stat_full;
+  wire status_sent = (state_reg == ST_SENT) && m_axis_tvalid && m_axis_tready;
+  wire abort_push = (state_reg == ST_ABORT) && !stat_full;
+  wire record_done = status_sent || abort_push;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      half_reg <= 1'b0;
+      row_reg <= {IDX_W{1'b0}};
+      grp_reg <= {GRP_W{1'b0}};
+      reads_done_reg <= 1'b0;
+    end else begin
+      case (state_reg)
+        ST_IDLE: begin
+          row_reg <= {IDX_W{1'b0}};
+          grp_reg <= {GRP_W{1'b0}};
+          reads_done_reg <= 1'b0;
+          if (head_valid) begin
+            state_reg <= head_rec[`TSR_REC_ABORT] ? ST_ABORT : ST_DATA;
+          end
+        end
+
+        ST_DATA: begin
+          if (issue) begin
+            if (at_grp_last) begin
+              grp_reg <= {GRP_W{1'b0}};
+              row_reg <= row_reg + ONE;
+              reads_done_reg <= at_row_last;
+            end else begin
+              grp_reg <= grp_reg + 1'b1;
+            end
+          end
+          if (reads_idle && (acc_cnt_reg == 0)) begin
+            state_reg <= ST_STATUS;
+          end
+        end
+
+        ST_STATUS: begin
+          if (status_load) begin
+            state_reg <= ST_SENT;
+          end
+        end
+
+        default: begin
+          if (record_done) begin
+            state_reg <= ST_IDLE;
+            half_reg  <= !half_reg;
+          end
+        end
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (state_reg == ST_IDLE) begin
+      k_reg <= head_rec[`TSR_REC_K];
+      n_reg <= head_rec[`TSR_REC_N];
+      status_reg <= head_status;
+    end
+  end
+
+  // Output register
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tvalid_reg <= 1'b0;
+      tlast_reg  <= 1'b0;
+    end else if (emit) begin
+      tvalid_reg <= 1'b1;
+      tlast_reg  <= 1'b0;
+    end else if (status_load) begin
+      tvalid_reg <= 1'b1;
+      tlast_reg  <= 1'b1;
+    end else if (m_axis_tready) begin
+      tvalid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (emit) begin
+      tdata_reg <= acc_reg[BEAT_W-1:0];
+    end else if (status_load) begin
+      tdata_reg <= {18'd0, k_reg, 2'd0, n_reg, status_reg};
+    end
+  end
+
+  // Reset wins over a transfer in the cycle rst_n falls
+  assign m_axis_tvalid = tvalid_reg && rst_n;
+  assign m_axis_tdata = tdata_reg;
+  assign m_axis_tlast = tlast_reg;
+  assign m_axis_tuser = tlast_reg;
+
+  assign out_rd_en = issue;
+  assign out_rd_half = half_reg;
+  assign out_rd_row = row_reg;
+  assign out_rd_colgrp = grp_reg;
+
+  assign stat_push = record_done;
+  assign stat_data = status_reg;
+  assign rec_release = record_done;
+  assign rec_release_half = half_reg;
+
+endmodule
