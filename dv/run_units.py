@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Runs the unit testbenches in the simulator and prints one summary line."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build" / "units"
+TIMEOUT_S = 900
+
+# name, vector generator (or None), file lists, top, seeds, plusargs
+UNITS = [
+    ("host", None, ["dv/host/host.f"], "tb_host_unit", [1, 2, 3], "+seed={seed}"),
+    ("store", None, ["dv/store/store.f"], "tb_store", [1, 2], "+seed={seed}"),
+    ("front",
+     ["dv/front/gen_front_vectors.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
+     ["dv/front/front.f"], "tb_front", [1, 2], "+vectors={dir}/vectors.txt"),
+    ("lane",
+     ["dv/lane/gen_lane_vectors.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
+     ["dv/lane/lane.f"], "tb_alg_lane", [1], "+vectors={dir}/vectors.txt"),
+    ("engine_p3",
+     ["dv/model/gen_engine_vectors.py", "--seed", "{seed}", "--words", "120", "--p", "3",
+      "--out", "{dir}/vectors.txt"],
+     ["dv/engine/engine.f"], "tb_engine", [1], "+vectors={dir}/vectors.txt"),
+    ("engine_p4",
+     ["dv/model/gen_engine_vectors.py", "--seed", "{seed}", "--words", "120", "--p", "4",
+      "--out", "{dir}/vectors.txt"],
+     ["dv/engine/engine.f"], "tb_engine", [2], "+vectors={dir}/vectors.txt"),
+    ("engine_p5",
+     ["dv/model/gen_engine_vectors.py", "--seed", "{seed}", "--words", "80", "--p", "5",
+      "--out", "{dir}/vectors.txt"],
+     ["dv/engine/engine.f"], "tb_engine", [3], "+vectors={dir}/vectors.txt"),
+    ("sched", None, ["dv/sched/sched.f"], "tb_sched", [1, 2], "+seed={seed}"),
+    ("xsyn", None, ["dv/sched/xsyn.f"], "tb_xsyn", [1], "+seed={seed}"),
+]
+
+PASS_LINE = re.compile(r"PASSED|\b[1-9]\d* passed, 0 failed")
+FAIL_LINE = re.compile(r"FAILED|\bpassed, [1-9]\d* failed")
+
+
+def known_failures():
+    """Test names listed in the known-issues list as 'test NAME'."""
+    text = (ROOT / "doc" / "known_issues.rst").read_text()
+    return set(re.findall(r"^test (\S+)", text, re.MULTILINE))
+
+
+def run_one(unit, seed, template, filelist_opt):
+    name, generator, filelists, top, _, plusargs = unit
+    label = f"{name}_s{seed}"
+    folder = BUILD / label
+    folder.mkdir(parents=True, exist_ok=True)
+    fill = {"seed": seed, "dir": folder}
+    log = folder / "sim.log"
+
+    if generator:
+        command = [sys.executable] + [word.format(**fill) for word in generator]
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            log.write_text(result.stdout + result.stderr)
+            return label, False, "vector generator failed"
+
+    files = " ".join(f"{filelist_opt} {f}" for f in filelists)
+    command = template.format(files=files, top=top, seed=seed, args=plusargs.format(**fill))
+    try:
+        result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True,
+                                timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return label, False, "time-out"
+    output = result.stdout + result.stderr
+    log.write_text(output)
+    if result.returncode != 0:
+        return label, False, f"exit code {result.returncode}"
+    if FAIL_LINE.search(output):
+        return label, False, "failure reported"
+    if not PASS_LINE.search(output):
+        return label, False, "no pass line"
+    return label, True, ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim-template", required=True)
+    parser.add_argument("--filelist-opt", default="-f")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("names", nargs="*")
+    args = parser.parse_args()
+
+    selected = [u for u in UNITS if not args.names or u[0] in args.names]
+    expected_fail = known_failures()
+    runs = [(unit, seed) for unit in selected for seed in unit[4]]
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run_one, unit, seed, args.sim_template, args.filelist_opt)
+                   for unit, seed in runs]
+        for future in futures:
+            label, ok, reason = future.result()
+            known = label in expected_fail or label.rsplit("_s", 1)[0] in expected_fail
+            if ok:
+                passed += 1
+                print(f"PASS {label}" + ("  (listed as a known failure)" if known else ""))
+            elif known:
+                print(f"XFAIL {label}: {reason} (known issue)")
+            else:
+                failed += 1
+                print(f"FAIL {label}: {reason}, log build/units/{label}/sim.log")
+    print(f"units: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
