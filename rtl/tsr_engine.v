@@ -280,15 +280,15 @@ module tsr_engine (
 
   reg [`TSR_MAG_SYM_W-1:0] read_mag;
   reg [SOFT_W-1:0] soft_value;
-  integer b;
+  integer bit_index;
 
   always @(*) begin
-    for (b = 0; b < SYM_W; b = b + 1) begin
-      soft_value = sweep_rd_data[b*SOFT_W+:SOFT_W];
+    for (bit_index = 0; bit_index < SYM_W; bit_index = bit_index + 1) begin
+      soft_value = sweep_rd_data[bit_index*SOFT_W+:SOFT_W];
       if (soft_value[SOFT_W-1]) begin
         soft_value = -soft_value;
       end
-      read_mag[b*MAG_W+:MAG_W] = mag_in_word_reg ? soft_value[MAG_W-1:0] : {MAG_W{1'b0}};
+      read_mag[bit_index*MAG_W+:MAG_W] = mag_in_word_reg ? soft_value[MAG_W-1:0] : {MAG_W{1'b0}};
     end
   end
 

@@ -16,7 +16,7 @@ module tsr_frame_store #(
     input [19:0] smp_wr_addr,
     input [59:0] smp_wr_data,
     input disp_valid,
-    input [3:0] disp_group,
+    input [`TSR_IDX_W-1:0] disp_group,
     input [ENGINES-1:0] disp_mask,
     input disp_cols,
     input disp_first,
@@ -126,7 +126,7 @@ module tsr_frame_store #(
   always @(posedge clk) begin
     if (disp_valid) begin
       n_last_reg <= disp_n - ONE;
-      base_reg   <= {{(IDX_W - 4) {1'b0}}, disp_group} << GROUP_SHIFT;
+      base_reg   <= disp_group << GROUP_SHIFT;
       mask_reg   <= disp_mask;
       cols_reg   <= disp_cols;
       first_reg  <= disp_first;

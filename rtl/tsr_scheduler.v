@@ -30,7 +30,7 @@ module tsr_scheduler #(
     input  load_half,
 
     output disp_valid,
-    output [3:0] disp_group,
+    output [`TSR_IDX_W-1:0] disp_group,
     output [ENGINES-1:0] disp_mask,
     output disp_cols,
     output disp_first,
@@ -166,7 +166,7 @@ module tsr_scheduler #(
     end
   end
 
-  wire [3:0] group_index = word_base_reg[ENGINE_SHIFT+:4];
+  wire [`TSR_IDX_W-1:0] group_index = word_base_reg[`TSR_IDX_W-1:0] >> ENGINE_SHIFT;
 
   // Barrier and frame end
   // A marked frame skips the barrier and ends as soon as its dispatched words are done.

@@ -89,7 +89,7 @@ module tsr_top #(
 
   // Dispatch and active mode
   wire disp_valid;
-  wire [3:0] disp_group;
+  wire [`TSR_IDX_W-1:0] disp_group;
   wire [ENGINES-1:0] disp_mask;
   wire disp_cols;
   wire disp_first;

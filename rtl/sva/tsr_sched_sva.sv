@@ -12,7 +12,7 @@ module tsr_sched_sva #(
     input logic pop,
     input logic load_half,
     input logic disp_valid,
-    input logic [3:0] disp_group,
+    input logic [`TSR_IDX_W-1:0] disp_group,
     input logic [ENGINES-1:0] disp_mask,
     input logic [5:0] disp_n,
     input logic [2:0] act_p,
