@@ -265,10 +265,13 @@ module tsr_soft_out (
   always @(*) begin
     for (bit_index = 0; bit_index < SYM_W; bit_index = bit_index + 1) begin
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        leaf_key[bit_index*LANES+lane] = {
-          !(diff_ok_reg[lane] && (diff_cand_reg[lane][bit_index] != diff_best_reg[bit_index])),
-          diff_metric_reg[lane]
-        };
+        // Candidates that agree, or hold no result, give the all-ones key, so their
+        // metric fields (never written for idle lanes) cannot reach the tree.
+        if (diff_ok_reg[lane] && (diff_cand_reg[lane][bit_index] != diff_best_reg[bit_index])) begin
+          leaf_key[bit_index*LANES+lane] = {1'b0, diff_metric_reg[lane]};
+        end else begin
+          leaf_key[bit_index*LANES+lane] = {KEY_W{1'b1}};
+        end
       end
       for (lane = 0; lane < LANES / 2; lane = lane + 1) begin
         pair_key[bit_index*LANES/2+lane] =
