@@ -1,5 +1,6 @@
 """Tests of the Tsurugi-TPC reference models."""
 
+import io
 import os
 import sys
 import time
@@ -560,3 +561,137 @@ def test_engine_vector_file(tmp_path):
         words += 1
     assert words == 30
     assert kinds >= {(False, False), (True, False), (False, True)}
+
+
+# Engine vector kinds
+
+def read_vector_file(path):
+    def values(text):
+        value = int(text, 16)
+        return [((value >> (6 * b)) & 0x3F) - (64 if (value >> (6 * b)) & 0x20 else 0) for b in range(BITS)]
+
+    lines = path.read_text().split("\n")
+    words = []
+    position = 0
+    while position < len(lines) and lines[position]:
+        fields = lines[position].split()
+        assert fields[0] == "WORD"
+        header = tuple(int(x, 16) for x in fields[1:])
+        n = header[0]
+        rin = sum((values(line) for line in lines[position + 1 : position + 1 + n]), [])
+        outputs = [line.split() for line in lines[position + 1 + n : position + 1 + 2 * n]]
+        w = sum((values(text) for text, _ in outputs), [])
+        decision = [int(text, 16) for _, text in outputs]
+        done = lines[position + 1 + 2 * n].split()
+        assert done[0] == "DONE"
+        words.append((header, rin, w, decision, int(done[1])))
+        position += 2 + 2 * n
+    return words
+
+
+@pytest.fixture(scope="module")
+def vector_records():
+    return gen_engine_vectors.write_vectors(io.StringIO(), 11, 3 * len(gen_engine_vectors.KINDS), run=6)
+
+
+def candidates_from_patterns(result, n):
+    """Each valid candidate as bits, rebuilt from the flips and corrections the model reports."""
+    found = []
+    for pattern in result.patterns:
+        if not pattern.valid:
+            continue
+        symbols = np.array(result.y0)
+        for position in pattern.flips:
+            symbols[position // BITS] ^= 1 << (position % BITS)
+        for degree, value in pattern.corrections:
+            symbols[n - 1 - degree] ^= value
+        found.append((pattern.index, pattern.metric, gf.symbols_to_bits(symbols)))
+    return found
+
+
+def test_engine_vector_runs(tmp_path):
+    path = tmp_path / "runs.vec"
+    gen_engine_vectors.main(["--seed", "9", "--words", "40", "--run", "8", "--out", str(path)])
+    words = read_vector_file(path)
+    assert [header[-1] for header, *_ in words] == list(range(40))
+    for start in range(0, 40, 8):
+        assert len({header[:-1] for header, *_ in words[start : start + 8]}) == 1
+    assert len({header[:-1] for header, *_ in words}) == 5
+
+    for header, rin, w, decision, failed in words:
+        n, r, p, bypass_en, thr, beta, _ = header
+        mode = Mode(n=n, r=r, p=p, bypass_en=bool(bypass_en), bypass_thr=thr, beta=[beta] * 16)
+        expected = model.decode_word(rin, mode, 1)
+        assert w == expected.w and decision == expected.decision and failed == int(expected.failed)
+
+    records = gen_engine_vectors.write_vectors(io.StringIO(), 9, 40, run=8)
+    assert all(len({record["kind"] for record in records[start : start + 8]}) >= 6 for start in range(0, 40, 8))
+
+
+def test_competitor_kinds(vector_records):
+    shares = {}
+    for kind in gen_engine_vectors.COMPETITOR_KINDS:
+        chosen = [record for record in vector_records if record["kind"] == kind]
+        assert len(chosen) >= 3
+        shares[kind] = np.mean([record["details"]["has_competitor"].any() for record in chosen])
+        assert shares[kind] >= 0.8, (kind, shares[kind])
+    everything = np.mean([record["details"]["has_competitor"].any() for record in vector_records])
+    assert everything > 0.25
+
+    # Competitor flags and r' against the candidates rebuilt from the pattern list
+    for record in vector_records:
+        result, details, rin, mode = record["result"], record["details"], record["rin"], record["mode"]
+        if result.bypass:
+            continue
+        assert np.array_equal(np.clip(details["raw"], -31, 31), result.w)
+        found = candidates_from_patterns(result, mode.n)
+        decided = gf.symbols_to_bits(result.decision)
+        distinct = {bits.tobytes() for _, _, bits in found}
+        assert details["candidates"] == len(distinct)
+        for q in range(rin.size):
+            rivals = [metric for _, metric, bits in found if bits[q] != decided[q]]
+            assert details["has_competitor"][q] == bool(rivals and not result.failed)
+            sign = 1 - 2 * decided[q]
+            rprime = (min(rivals) - result.metric) * sign if rivals else mode.beta[record["h"] - 1] * sign
+            assert details["raw"][q] == rprime - rin[q]
+
+
+def test_metric_tie_kinds(vector_records):
+    chosen = [record for record in vector_records if record["kind"] in gen_engine_vectors.TIE_KINDS]
+    winners = set()
+    for record in chosen:
+        result = record["result"]
+        found = candidates_from_patterns(result, record["mode"].n)
+        tied = [(index, bits) for index, metric, bits in found if metric == result.metric]
+        decided = gf.symbols_to_bits(result.decision)
+        assert result.best == min(index for index, _ in tied)
+        assert any((bits != decided).any() for _, bits in tied)
+        assert record["details"]["has_competitor"].any()
+        winners.add(result.best > 0)
+    assert winners == {False, True}
+
+
+def test_lrb_tie_kind(vector_records):
+    chosen = [record for record in vector_records if record["kind"] == "lrb_tie"]
+    assert chosen
+    for record in chosen:
+        magnitude = np.abs(record["rin"])
+        p = record["mode"].p
+        last_position, last_magnitude = record["result"].lrbs[-1]
+        same = np.flatnonzero(magnitude == last_magnitude)
+        outside = [q for q in same if q not in {position for position, _ in record["result"].lrbs}]
+        assert outside and min(outside) > last_position
+        assert np.sort(magnitude)[p - 1] == np.sort(magnitude)[p] == last_magnitude
+
+
+def test_edge_kind(vector_records):
+    chosen = [record for record in vector_records if record["kind"] == "edge"]
+    hit = set()
+    for record in chosen:
+        raw, w = record["details"]["raw"], np.array(record["result"].w)
+        beta = record["mode"].beta[record["h"] - 1]
+        edges = {edge for edge in gen_engine_vectors.EDGES if (raw == edge).any()}
+        assert edges == ({-31, 31} if beta == 0 else set(gen_engine_vectors.EDGES))
+        assert np.array_equal(w[np.abs(raw) >= 31], np.sign(raw[np.abs(raw) >= 31]) * 31)
+        hit |= edges
+    assert hit == set(gen_engine_vectors.EDGES)
