@@ -1,0 +1,334 @@
+#!/usr/bin/env python3
+"""Turn a top-level test case into stimulus and expected files for tb_top.
+
+A case is a JSON object:
+
+  seed        seed of the case, also passed to the simulator
+  engines     engine count the case is written for (default 4)
+  watchdog    cycle limit (default estimated from the jobs)
+  smoke       true to include the case in the short Verilator run
+  status      "irq" (collect status words on the interrupt) or "poll"
+  poll        [min, max] cycles between status polls
+  stalls      source (per mille), source_gap and source_gap_max (rare idle
+              gaps before a frame, count per 100,000 cycles), sink (per
+              mille), sink_long, sink_long_min and sink_long_max (rare long
+              page buffer stalls) and sink_start (cycle before which
+              the page buffer takes nothing)
+  mode        mode fields shared by every job: n, r, p, cap, early_stop,
+              bypass_en, bypass_thr, alpha, beta
+  jobs        list of jobs in submission order, each with tag, optional
+              mode overrides, optional phase (count of block resets before
+              it is submitted) and frame
+  events      list of {"do": "abort" | "reset", trigger, ...}, trigger one
+              of after_beat (with optional of_job), at_cycle, after_frames
+              or when_decoding; an abort names its target job and the
+              state it is expected in ("load" or "decode"); a reset has a
+              length in cycles
+  host        {"before": [...], "after": [...]} extra host script lines
+  irq_sticky  interrupt causes the extra host lines leave set (bits 1 to 3)
+
+A frame is {"ebn0": dB, "seed": N, "fading": bool}, {"zero": true} or
+{"codeword": true}, with optional "tlast" (beats early when negative, late
+when positive), "junk" (beats without tuser ahead of it), "start_cycle" and
+"garbage" (false leaves the ignored input bits at zero).
+"""
+
+import argparse
+import json
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "model"))
+
+import tsr_channel  # noqa: E402
+from tsr_model import Mode, decode_frame, pack_input, pack_output, status_word, unpack_input  # noqa: E402
+
+REGISTERS = {
+    "MODE": 0x004,
+    "BYPASS": 0x008,
+    "ALPHA0": 0x010,
+    "ALPHA1": 0x014,
+    "BETA0": 0x018,
+    "BETA1": 0x01C,
+    "BETA2": 0x020,
+    "BETA3": 0x024,
+}
+ADDR_LEVEL = 0x034
+ADDR_IRQ_STATUS = 0x038
+ADDR_IRQ_ENABLE = 0x03C
+LEVEL_MASK = 0x0001_0F07
+IRQ_STATUS_AVAIL = 1 << 0
+IRQ_LEN_ERR = 1 << 2
+STATUS_TAG = 0xFF
+STATUS_ABORTED = 1 << 14
+STATUS_LEN_ERR = 1 << 15
+STATUS_VALID = 1 << 31
+BEAT_MASK = (1 << 64) - 1
+
+
+def job_mode(case, job):
+    fields = dict(case.get("mode", {}))
+    fields.update(job.get("mode", {}))
+    mode = Mode(**fields)
+    mode.check()
+    return mode
+
+
+def frame_samples(case, index, job, mode):
+    spec = job.get("frame", {})
+    n, r = mode.n, mode.r
+    if spec.get("zero"):
+        return np.zeros((n, n, 6), dtype=np.int64)
+    seed = spec.get("seed", case["seed"] * 1000 + index)
+    ebn0 = 200.0 if spec.get("codeword") else spec.get("ebn0", 6.0)
+    return tsr_channel.random_frame(seed, n, r, ebn0, fading=spec.get("fading", False)).samples
+
+
+def frame_beats(case, index, job, mode, rng):
+    """Beats of one frame record as sent, junk and length errors included."""
+    spec = job.get("frame", {})
+    beats = pack_input(frame_samples(case, index, job, mode), mode.n)
+
+    # Fill the bits the input must ignore: 63:60 of every beat, and the
+    # missing second symbol of the last beat for odd n.
+    if spec.get("garbage", True):
+        beats = [(user, last, data | int(rng.integers(0, 16)) << 60) for user, last, data in beats]
+        if mode.n % 2:
+            user, last, data = beats[-1]
+            beats[-1] = (user, last, data | int(rng.integers(0, 1 << 30)) << 30)
+
+    tlast = spec.get("tlast", 0)
+    if tlast < 0:
+        beats = beats[:tlast]
+    elif tlast > 0:
+        beats = beats + [(0, 0, int(rng.integers(0, 1 << 63))) for _ in range(tlast)]
+    beats = [(user, 0, data) for user, _, data in beats]
+    beats[-1] = (beats[-1][0], 1, beats[-1][2])
+    junk = [(0, int(rng.integers(0, 2)), int(rng.integers(0, 1 << 63))) for _ in range(spec.get("junk", 0))]
+    return junk + beats
+
+
+def pair_frames(stream, jobs):
+    """Split one phase's beat stream into the frames its jobs receive."""
+    frames = []
+    position = 0
+    for _ in jobs:
+        while position < len(stream) and not stream[position][0]:
+            position += 1
+        if position >= len(stream):
+            raise ValueError("a job has no frame in the input stream")
+        beats = []
+        while position < len(stream):
+            beats.append(stream[position])
+            position += 1
+            if beats[-1][1]:
+                break
+        frames.append(beats)
+    return frames
+
+
+def write_w_dump(path, result, n):
+    lines = []
+    for h, (extrinsic, decision) in enumerate(zip(result.w_dumps, result.decision_dumps)):
+        for i in range(n):
+            lines.append(f"@{(h * 64 + i) * 64:x}")
+            for j in range(n):
+                value = int(decision[i, j]) << 36
+                for b in range(6):
+                    value |= (int(extrinsic[i, j, b]) & 0x3F) << (6 * b)
+                lines.append(f"{value:011x}")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def estimate_watchdog(case, modes, frames):
+    """A generous cycle limit: every job loaded, decoded and sent one after another."""
+    stalls = case.get("stalls", {})
+    engines = case.get("engines", 4)
+    slow_in = 1000 / max(1, 1000 - stalls.get("source", 0))
+    slow_out = 1000 / max(1, 1000 - stalls.get("sink", 0))
+    total = 20000
+    for mode, beats in zip(modes, frames):
+        interval = 126 if mode.p == 5 else 63
+        half = -(-mode.n // engines) * interval + 400
+        out_beats = -(-6 * mode.k * mode.k // 64) + 1
+        total += mode.cap * half + len(beats) * slow_in + 3 * out_beats * slow_out
+    long_stalls = 1 + total * stalls.get("sink_long", 0) // 100000
+    total += long_stalls * stalls.get("sink_long_max", 0) if stalls.get("sink_long", 0) else 0
+    total += stalls.get("sink_start", 0)
+    return int(2 * total)
+
+
+def generate(case_path, out_dir):
+    with open(case_path) as handle:
+        case = json.load(handle)
+    name = os.path.splitext(os.path.basename(case_path))[0]
+    case.setdefault("seed", 1)
+    os.makedirs(out_dir, exist_ok=True)
+    rng = np.random.default_rng(case["seed"])
+    jobs = case["jobs"]
+    modes = [job_mode(case, job) for job in jobs]
+    phases = sorted({job.get("phase", 0) for job in jobs} | {e.get("phase", 0) for e in case.get("events", [])})
+
+    # Input stream, phase by phase
+    records = []
+    received = [None] * len(jobs)
+    beat_base = [0] * len(jobs)
+    sent = 0
+    for phase in phases:
+        members = [index for index, job in enumerate(jobs) if job.get("phase", 0) == phase]
+        stream = []
+        for index in members:
+            beats = frame_beats(case, index, jobs[index], modes[index], rng)
+            beat_base[index] = sent + len(stream)
+            records.append((phase, jobs[index].get("frame", {}).get("start_cycle", 0), beats))
+            stream += beats
+        sent += len(stream)
+        for index, beats in zip(members, pair_frames(stream, members)):
+            received[index] = beats
+
+    # Aborts the case expects
+    aborted = {}
+    for event in case.get("events", []):
+        if event["do"] == "abort" and "target" in event:
+            aborted[event["target"]] = event["state"]
+
+    # Reference model
+    out_lines, status_lines, wmon_lines, summary = [], [], [], []
+    sticky = {phase: 0 for phase in phases}
+    for index, (job, mode) in enumerate(zip(jobs, modes)):
+        phase = job.get("phase", 0)
+        tag = job["tag"] & 0xFF
+        samples, len_err = unpack_input(received[index], mode.n)
+        state = aborted.get(index)
+        if state == "load":
+            status = status_word(tag, 0, 0, 1, 0, 0)
+            status_lines.append(f"{phase} {index} {status:x} {~STATUS_LEN_ERR & 0xFFFFFFFF:x} -1")
+            summary.append(f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p}: aborted while loading")
+            continue
+        result = decode_frame(samples, mode)
+        if len_err:
+            sticky[phase] |= IRQ_LEN_ERR
+        if state == "decode":
+            mask = STATUS_TAG | STATUS_ABORTED | STATUS_VALID | STATUS_LEN_ERR
+            status = status_word(tag, 0, 0, 1, len_err, 0)
+            status_lines.append(f"{phase} {index} {status:x} {mask:x} {result.hi_used}")
+            wmon_lines.append(f"{phase} {index} {mode.n} {result.hi_used} 1")
+            summary.append(f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p}: aborted while decoding")
+            continue
+        status = status_word(tag, result.hi_used, result.converged, 0, len_err, result.failed)
+        status_lines.append(f"{phase} {index} {status:x} ffffffff -1")
+        for beat_index, (user, last, data) in enumerate(pack_output(result.decision, mode.n, mode.r, status)):
+            out_lines.append(f"{phase} {index} {beat_index} {user} {last} {data & BEAT_MASK:016x}")
+        wmon_lines.append(f"{phase} {index} {mode.n} {result.hi_used} 0")
+        write_w_dump(os.path.join(out_dir, f"w_{index}.hex"), result, mode.n)
+        summary.append(
+            f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p} cap {mode.cap}: hi_used {result.hi_used} "
+            f"converged {int(result.converged)} failed {result.failed} len_err {int(len_err)} status {status:08x}"
+        )
+
+    # Host script
+    irq_mode = case.get("status", "irq") == "irq"
+    host = []
+    for phase in phases:
+        host.append(f"PHASE {phase:x}")
+        if irq_mode:
+            host.append(f"W {ADDR_IRQ_ENABLE:x} {IRQ_STATUS_AVAIL:x}")
+        if phase == phases[0]:
+            host += case.get("host", {}).get("before", [])
+        for index, (job, mode) in enumerate(zip(jobs, modes)):
+            if job.get("phase", 0) != phase:
+                continue
+            for register, value in mode.registers().items():
+                host.append(f"W {REGISTERS[register]:x} {value:x}")
+            host.append(f"SUBMIT {job['tag'] & 0xFF:x}")
+    host += case.get("host", {}).get("after", [])
+    final_sticky = sticky[phases[-1]] | case.get("irq_sticky", 0)
+    host += [
+        "DRAIN",
+        f"R {ADDR_LEVEL:x} 0 {LEVEL_MASK:x}",
+        f"R {ADDR_IRQ_STATUS:x} {final_sticky:x} f",
+        f"W {ADDR_IRQ_ENABLE:x} f",
+        f"IRQPIN {int(final_sticky != 0)}",
+        f"W {ADDR_IRQ_STATUS:x} f",
+        f"R {ADDR_IRQ_STATUS:x} 0 f",
+        "IRQPIN 0",
+        "END",
+    ]
+
+    # Event script
+    events = []
+    for event in case.get("events", []):
+        events.append(f"PHASE {event.get('phase', 0):x}")
+        if "after_beat" in event:
+            base = beat_base[event["of_job"]] if "of_job" in event else 0
+            events.append(f"WAITBEAT {base + event['after_beat']:x}")
+        if "at_cycle" in event:
+            events.append(f"WAITCYCLE {event['at_cycle']:x}")
+        if "after_frames" in event:
+            events.append(f"WAITOUT {event['after_frames']:x}")
+        if event.get("when_decoding"):
+            events.append("WAITDEC")
+        if event["do"] == "abort":
+            events.append("ABORT")
+        elif event["do"] == "reset":
+            events.append(f"RESET {event.get('length', 8):x}")
+        else:
+            raise ValueError(f"unknown event {event['do']}")
+    events.append("END")
+
+    # Files
+    stalls = case.get("stalls", {})
+    poll = case.get("poll", [20, 400])
+    config = {
+        "name": name,
+        "engines": case.get("engines", 4),
+        "watchdog": case.get("watchdog") or estimate_watchdog(case, modes, received),
+        "reset_cycles": 8,
+        "source_stall": stalls.get("source", 0),
+        "source_gap": stalls.get("source_gap", 0),
+        "source_gap_max": stalls.get("source_gap_max", 1),
+        "sink_stall": stalls.get("sink", 0),
+        "sink_long": stalls.get("sink_long", 0),
+        "sink_long_min": stalls.get("sink_long_min", 1000),
+        "sink_long_max": stalls.get("sink_long_max", 4000),
+        "sink_start": stalls.get("sink_start", 0),
+        "irq_mode": int(irq_mode),
+        "poll_min": poll[0],
+        "poll_max": poll[1],
+    }
+    files = {
+        "config.txt": [f"{key} {value}" for key, value in config.items()],
+        "host.txt": host,
+        "events.txt": events,
+        "out_exp.txt": out_lines,
+        "status_exp.txt": status_lines,
+        "wmon.txt": wmon_lines,
+        "summary.txt": summary,
+    }
+    input_lines = [f"frames {len(records)}"]
+    for phase, start_cycle, beats in records:
+        input_lines.append(f"frame {phase} {len(beats)} {start_cycle}")
+        input_lines += [f"{user} {last} {data & BEAT_MASK:016x}" for user, last, data in beats]
+    files["input.txt"] = input_lines
+    for file_name, lines in files.items():
+        with open(os.path.join(out_dir, file_name), "w") as handle:
+            handle.write("\n".join(lines) + ("\n" if lines else ""))
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("case", help="case JSON file")
+    parser.add_argument("--out", help="output folder (default build/tests/<name>)")
+    args = parser.parse_args()
+    name = os.path.splitext(os.path.basename(args.case))[0]
+    out_dir = args.out or os.path.join(HERE, "..", "build", "tests", name)
+    generate(args.case, out_dir)
+
+
+if __name__ == "__main__":
+    main()
