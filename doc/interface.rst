@@ -95,12 +95,12 @@ bits     field          meaning
 31       VALID          set in every queued status; clear only when STATUS is read empty
 =======  =============  ==============================================================
 
-Every accepted job posts exactly one status, in submission order. A job aborted before its decode started reports HI_USED = 0, CONVERGED = 0 and FAILED = 0.
+Every accepted job posts exactly one status, in submission order. A job aborted while decoding reports in HI_USED the half-iterations whose every word had finished when the abort took effect, CONVERGED = 0, and in FAILED the failed words of the last of those half-iterations (0 if there was none). A job aborted before its decode started reports HI_USED = 0, CONVERGED = 0 and FAILED = 0. LEN_ERR reports the length check of the job's frame in both cases, because the frame is consumed either way.
 
 Registers
 ---------
 
-The registers are 32 bits wide at word addresses. An access to an address not listed completes with s_apb_pslverr high, reads zero and changes nothing. s_apb_pready is high in every cycle outside reset, so every access takes two cycles. s_apb_pstrb selects the bytes written in the read-write registers. A write to SUBMIT or ABORT acts whatever s_apb_pstrb holds. Writes to read-only registers are ignored without error, and write-only registers read as zero.
+The registers are 32 bits wide at word addresses. An access to an address not listed completes with s_apb_pslverr high, reads zero and changes nothing. s_apb_pready is high in every cycle outside reset, so every access takes two cycles. s_apb_pstrb selects the bytes written in the read-write registers and in IRQ_ST. A write to SUBMIT or ABORT acts whatever s_apb_pstrb holds. Writes to read-only registers are ignored without error, and write-only registers read as zero.
 
 ==========  ======  ======  ===========================================================
 offset      name    access  contents
@@ -138,7 +138,7 @@ BYPASS_EN  25     0
 Jobs
 ----
 
-A write to SUBMIT copies MODE, BYPASS, the alpha and beta tables and the tag into a free entry of the four-entry job queue, so the staging registers can be rewritten at once and consecutive frames can differ. A submit is refused, with s_apb_pslverr and no other effect on the queue, when the queue is full (cause SUBMIT_OVF) or the staged mode has an illegal value (cause MODE_ERR). A job holds its queue entry from submission until its decode starts.
+A write to SUBMIT copies MODE, BYPASS, the alpha and beta tables and the tag into a free entry of the four-entry job queue, so the staging registers can be rewritten at once and consecutive frames can differ. A submit is refused, with s_apb_pslverr and no other effect on the queue, when the queue is full (cause SUBMIT_OVF) or the staged mode has an illegal value (cause MODE_ERR). A submit that is refused for both reasons sets both causes. A job holds its queue entry from submission until its decode starts.
 
 LEVEL.JOBS counts the jobs that hold a queue entry, STATUS_LEVEL the queued status words (0 to 8) and DECODING is set while a frame decodes.
 
@@ -147,7 +147,7 @@ A frame decodes once it is fully loaded, the engines are free and a decision buf
 Status queue
 ------------
 
-The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns a word with VALID clear and changes nothing.
+The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns a word with VALID clear and changes nothing.
 
 Abort
 -----

@@ -1,0 +1,49 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had no part in it and worked concrete cases through it step by step. A second reading of the plan and the requirements added the last two rows. Each row gives the failing case found, its severity, the fix, and the test or run that covers it now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - A lane that checks only the spare syndrome accepts non-codewords when the locator degree v is below t. At r = 5 the syndromes alpha^4, alpha^38, alpha^9, alpha^31, alpha^2 give v = 1 and pass the spare check, and S4 stays nonzero after the correction. At r = 3 the syndromes (0, alpha^k, 0) give v = 0 and the word is taken unchanged.
+     - high
+     - A lane is valid only if every Newton identity holds for j = v+1 to r, and for v = 0 only if every syndrome is zero ("Decoding algorithm", component decoding).
+     - Lane testbench with the directed vectors of lane_directed.txt for r = 3, 5 and 7 and random vectors against galois (unit test lane). The lane checker asserts zero syndromes for every valid result in every test. The model's tests decode the same vectors.
+   * - DR-2
+     - The output and status of a frame read the active mode, which the next frame overwrites while the output still runs, so a frame of n = 63 could end after 29 rows with the next frame's tag and counts.
+     - high
+     - A frame record per decision half (tag, n, k, length error, aborted, half-iterations used, converged, failed words), written at decode end and released after the status push. The output reads only the record.
+     - Top-level case p3_back_to_back_dr2: six back-to-back frames of different n, r and tags with the page buffer stalled for thousands of cycles, every beat and status checked.
+   * - DR-3
+     - An abort resolved against "the oldest job not finished decoding" lands twice on a draining job, marks a queue entry freed in the same cycle, or aborts a frame that is also output.
+     - medium
+     - The abort is a registered request resolved in the scheduler against the oldest job neither finished nor marked. The mark moves with the job, and a decode start or end in the same cycle takes effect first.
+     - Scheduler unit testbench (aborts a few cycles apart, in the cycle of decode start and of decode end, with nothing to mark). Top-level cases p3_abort_twice, p3_abort_decode and p3_abort_load.
+   * - DR-4
+     - Three word-buffer slots hold four live words at n = 63 and II = 63. A soft output that read in degree order would read symbols 0 to 8 after the next word overwrote them.
+     - medium
+     - The soft output reads in stream order, within 3 II cycles of the write.
+     - Engine checker that no word-buffer entry is overwritten before its soft-output read, active in every engine and top-level test. Engine tests at full rate with n = 63 for p = 3, 4 and 5.
+   * - DR-5
+     - The plan added a skid and a stall for two input symbols of a beat in one bank, a case that never occurs: for even n a beat never straddles a row, and for odd n the straddling pair's banks differ by n-2, which is odd.
+     - medium
+     - Skid and stall removed.
+     - Input checker that the two writes of a beat use different banks, in every test. Store unit testbench over every n mod 4 and several odd n.
+   * - DR-6
+     - After the block alone is reset in the middle of a page, the detector sends the rest of the old page. Without a frame start mark the input takes that tail as the next job's frame, and every later page leaves one tag off.
+     - high
+     - The input stream carries a start-of-frame mark in s_axis_tuser. With no frame open, the input discards beats until one carries the mark ("Interface specification", reset and input stream).
+     - Top-level case p3_junk_before_tuser (beats without the mark ahead of a frame) and the reset cases of the top-level suite.
+   * - DR-7
+     - A job aborted before its decode starts never reaches decode end, where frame records are written, so it posts no status, and taken literally it blocks the queue head.
+     - medium
+     - Every accepted job posts exactly one status in submission order. When its turn comes, the scheduler retires a marked job whose frame was dropped or loaded through a frame record with ABORTED set and HI_USED = 0.
+     - Top-level case p3_abort_load and the scheduler unit testbench (aborts before and during loading).
