@@ -1,5 +1,6 @@
 # Tsurugi-TPC build and checks
 include tools/tools.mk
+include syn/asap7.mk
 
 SHELL := /bin/bash
 BUILD := build
@@ -15,7 +16,9 @@ SHIPPED_ENGINES := 4 1
 # fill the simulator template: files, top, seed, extra arguments
 sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files},$(foreach f,$(1),$(SIM_FILELIST_OPT) $(f)),$(SIM_TEMPLATE)))))
 
-.PHONY: all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
+SYNTH_DIR := $(BUILD)/synth
+
+.PHONY: mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
 
 all: ci
 
@@ -52,11 +55,21 @@ test-top:
 test-top-verilator:
 	$(PYTHON) dv/run_tests.py --verilator --smoke --jobs $(JOBS)
 
+# Deliberate one-line faults on copies of the design, each against its named test
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt '$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+
 # Synthesis read of the whole design
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_CMD,$(TOP),$(MACRO_MODELS),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab/elab.log
+
+# Synthesis of the full design at 480 MHz, slow corner
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	$(call SYNTH_RUN,$(TOP),$(RTL_F),syn/tsr_top.sdc,$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	@$(call SYNTH_REPORT,$(SYNTH_DIR)/synth.log)
 
 clean:
 	rm -rf $(BUILD)

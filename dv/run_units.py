@@ -48,11 +48,28 @@ def known_failures():
     return set(re.findall(r"^test (\S+)", text, re.MULTILINE))
 
 
-def run_one(unit, seed, template, filelist_opt):
+def copy_filelist(filelist, rtl_dir, folder):
+    """Writes a copy of a file list whose rtl/ paths point into rtl_dir."""
+    lines = []
+    for line in (ROOT / filelist).read_text().splitlines():
+        word = line.strip()
+        if word == "+incdir+rtl":
+            line = f"+incdir+{rtl_dir}"
+        elif word.startswith("rtl/"):
+            line = f"{rtl_dir}/{word[len('rtl/'):]}"
+        lines.append(line)
+    copy = folder / pathlib.Path(filelist).name
+    copy.write_text("\n".join(lines) + "\n")
+    return str(copy)
+
+
+def run_one(unit, seed, template, filelist_opt, build=BUILD, rtl_dir=None, timeout=TIMEOUT_S):
     name, generator, filelists, top, _, plusargs = unit
     label = f"{name}_s{seed}"
-    folder = BUILD / label
+    folder = build / label
     folder.mkdir(parents=True, exist_ok=True)
+    if rtl_dir:
+        filelists = [copy_filelist(f, rtl_dir, folder) for f in filelists]
     fill = {"seed": seed, "dir": folder}
     log = folder / "sim.log"
 
@@ -67,7 +84,7 @@ def run_one(unit, seed, template, filelist_opt):
     command = template.format(files=files, top=top, seed=seed, args=plusargs.format(**fill))
     try:
         result = subprocess.run(command, shell=True, cwd=ROOT, capture_output=True, text=True,
-                                timeout=TIMEOUT_S)
+                                timeout=timeout)
     except subprocess.TimeoutExpired:
         return label, False, "time-out"
     output = result.stdout + result.stderr
@@ -86,15 +103,21 @@ def main():
     parser.add_argument("--sim-template", required=True)
     parser.add_argument("--filelist-opt", default="-f")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--rtl-dir", help="run against this copy of rtl/ instead")
+    parser.add_argument("--build-dir", help="build folder, build/units by default")
     parser.add_argument("names", nargs="*")
     args = parser.parse_args()
+
+    build = pathlib.Path(args.build_dir).resolve() if args.build_dir else BUILD
+    rtl_dir = str(pathlib.Path(args.rtl_dir).resolve()) if args.rtl_dir else None
 
     selected = [u for u in UNITS if not args.names or u[0] in args.names]
     expected_fail = known_failures()
     runs = [(unit, seed) for unit in selected for seed in unit[4]]
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run_one, unit, seed, args.sim_template, args.filelist_opt)
+        futures = [pool.submit(run_one, unit, seed, args.sim_template, args.filelist_opt, build,
+                               rtl_dir)
                    for unit, seed in runs]
         for future in futures:
             label, ok, reason = future.result()
@@ -106,7 +129,10 @@ def main():
                 print(f"XFAIL {label}: {reason} (known issue)")
             else:
                 failed += 1
-                print(f"FAIL {label}: {reason}, log build/units/{label}/sim.log")
+                log = build / label / "sim.log"
+                if log.is_relative_to(ROOT):
+                    log = log.relative_to(ROOT)
+                print(f"FAIL {label}: {reason}, log {log}")
     print(f"units: {passed} passed, {failed} failed")
     return 1 if failed else 0
 

@@ -1,0 +1,320 @@
+#!/usr/bin/env python3
+"""Runs the mutants of the mutant table, each on its own copy of rtl/, against its test."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_units  # noqa: E402
+
+TABLE = ROOT / "dv" / "mutants" / "mutants.rst"
+BUILD = ROOT / "build" / "mutants"
+TABLE_DIRECTIVE = ".. list-table:: Mutants"
+COLUMNS = ["id", "file", "line", "old text", "new text", "test", "waiver"]
+MAX_WAIVERS = 2
+TIMEOUT_S = 900
+
+
+class LineGone(Exception):
+    pass
+
+
+# Table
+
+def table_block(lines):
+    """Index of the table directive and one past the last line of its block, or None."""
+    for start, line in enumerate(lines):
+        if line.strip() == TABLE_DIRECTIVE:
+            break
+    else:
+        return None
+    end = start + 1
+    for index in range(start + 1, len(lines)):
+        if lines[index].strip() and not lines[index].startswith("   "):
+            break
+        if lines[index].strip():
+            end = index + 1
+    return start, end
+
+
+def unquote(cell):
+    cell = cell.strip()
+    if len(cell) >= 4 and cell.startswith("``") and cell.endswith("``"):
+        return cell[2:-2]
+    return cell
+
+
+def read_table(path=TABLE):
+    """Rows of the mutant table as dictionaries, in table order."""
+    if not path.exists():
+        return []
+    lines = path.read_text().splitlines()
+    block = table_block(lines)
+    if block is None:
+        return []
+    cells = []
+    rows = []
+    for line in lines[block[0] + 1:block[1]]:
+        text = line.strip()
+        if text.startswith("* - "):
+            if cells:
+                rows.append(cells)
+            cells = [text[4:]]
+        elif text.startswith("- ") or text == "-":
+            cells.append(text[2:])
+    if cells:
+        rows.append(cells)
+    if not rows or [unquote(c) for c in rows[0]] != COLUMNS:
+        raise SystemExit(f"{path.name}: the mutant table needs the columns {', '.join(COLUMNS)}")
+
+    result = []
+    for cells in rows[1:]:
+        if len(cells) != len(COLUMNS):
+            raise SystemExit(f"{path.name}: row {cells[0]} has {len(cells)} cells")
+        row = dict(zip(COLUMNS, (unquote(c) for c in cells)))
+        row["line"] = int(row["line"])
+        row["test"] = row["test"].split()
+        result.append(row)
+    return result
+
+
+def format_row(row):
+    cells = [row["id"], row["file"], str(row["line"]), f"``{row['old text']}``",
+             f"``{row['new text']}``", " ".join(row["test"]), row.get("waiver", "")]
+    text = [f"   * - {cells[0]}"]
+    text += [f"     - {cell}".rstrip() for cell in cells[1:]]
+    return text
+
+
+def append_rows(rows, path=TABLE):
+    """Adds rows at the end of the mutant table, creating the table if the file has none."""
+    lines = path.read_text().splitlines()
+    block = table_block(lines)
+    new_lines = [text for row in rows for text in format_row(row)]
+    if block is None:
+        header_lines = [f"   * - {COLUMNS[0]}"] + [f"     - {c}" for c in COLUMNS[1:]]
+        lines += ["", TABLE_DIRECTIVE, "   :header-rows: 1", ""] + header_lines + new_lines
+    else:
+        lines[block[1]:block[1]] = new_lines
+    path.write_text("\n".join(lines) + "\n")
+
+
+# Copies of the design
+
+def make_copy(row, folder):
+    """Copies rtl/ into folder/rtl and applies the row's change, or raises LineGone."""
+    copy = folder / "rtl"
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT / "rtl", copy)
+    if row is None:
+        return copy
+
+    target = copy / pathlib.Path(row["file"]).relative_to("rtl")
+    if not target.exists():
+        raise LineGone(f"{row['file']} is gone")
+    lines = target.read_text().split("\n")
+    number = row["line"]
+    if number > len(lines) or lines[number - 1].strip() != row["old text"]:
+        raise LineGone(f"{row['file']}:{number} no longer reads the old text")
+    current = lines[number - 1]
+    indent = current[:len(current) - len(current.lstrip())]
+    lines[number - 1] = indent + row["new text"]
+    target.write_text("\n".join(lines))
+    return copy
+
+
+def lint_copy(copy, units, folder):
+    """Builds the design files of the units' file lists from the copy in Verilator's lint."""
+    sources = []
+    for unit in units:
+        for filelist in unit[2]:
+            for line in (ROOT / filelist).read_text().splitlines():
+                word = line.strip()
+                if word.startswith("rtl/") and word.endswith(".v"):
+                    source = f"{copy}/{word[len('rtl/'):]}"
+                    if source not in sources:
+                        sources.append(source)
+                elif word.startswith("-f ") and word.split()[1] not in sources:
+                    sources += word.split()
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+               "--Mdir", str(folder / "lint_obj"), f"+incdir+{copy}"] + sources
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=600)
+    except FileNotFoundError:
+        return False, "verilator not found"
+    except subprocess.TimeoutExpired:
+        return False, "lint time-out"
+    output = result.stdout + result.stderr
+    (folder / "lint.log").write_text(output)
+    return result.returncode == 0, output
+
+
+def units_of(test_names):
+    """The run_units entries for a row's tests, or None if one is not a unit test."""
+    by_name = {unit[0]: unit for unit in run_units.UNITS}
+    if not all(name in by_name for name in test_names):
+        return None
+    return [by_name[name] for name in test_names]
+
+
+# Runs
+
+def run_tests(units, copy, folder, args):
+    """Runs the units against the copy, stopping at the first failure: (state, detail)."""
+    timed_out = []
+    for unit in units:
+        for seed in unit[4]:
+            label, ok, reason = run_units.run_one(unit, seed, args.sim_template, args.filelist_opt,
+                                                  folder / "units", str(copy), args.timeout)
+            if ok:
+                continue
+            if reason == "time-out":
+                timed_out.append(label)
+            elif reason == "vector generator failed":
+                return "error", f"{label}: vector generator failed"
+            else:
+                return "fail", f"{label}: {reason}"
+    if timed_out:
+        return "time-out", ", ".join(timed_out)
+    return "pass", ""
+
+
+def run_mutant(row, args):
+    folder = BUILD / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    units = units_of(row["test"])
+    if units is None:
+        return "error", f"no unit test named {' '.join(row['test'])}"
+    try:
+        copy = make_copy(row, folder)
+    except LineGone as gone:
+        return "line gone", str(gone)
+    ok, _ = lint_copy(copy, units, folder)
+    if not ok:
+        return "no build", f"log {(folder / 'lint.log').relative_to(ROOT)}"
+    return run_tests(units, copy, folder, args)
+
+
+def run_baseline(unit_name, copy, args):
+    folder = BUILD / "baseline"
+    return run_tests(units_of([unit_name]), copy, folder, args)
+
+
+def classify(row, state, detail, baseline):
+    broken = [name for name in row["test"] if baseline.get(name, ("pass", ""))[0] != "pass"]
+    if state == "fail" and broken:
+        return "ERROR", f"test {' '.join(broken)} fails without the mutant"
+    if state == "fail":
+        return "KILLED", detail
+    if state == "pass" and row["waiver"]:
+        return "WAIVED", row["waiver"]
+    if state == "pass":
+        return "SURVIVED", "the test passes"
+    names = {"time-out": "TIME-OUT", "no build": "NO BUILD", "line gone": "LINE GONE"}
+    return names.get(state, "ERROR"), detail
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim-template", required=True)
+    parser.add_argument("--filelist-opt", default="-f")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="wall-clock seconds per run")
+    parser.add_argument("--build-only", action="store_true",
+                        help="apply and build each mutant, run no test")
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    if not rows:
+        print("no mutant table")
+        print("mutants: 0 passed, 1 failed")
+        return 1
+    unknown = set(args.ids) - {row["id"] for row in rows}
+    if unknown:
+        print(f"no mutant named {' '.join(sorted(unknown))}")
+        print("mutants: 0 passed, 1 failed")
+        return 1
+    waivers = [row["id"] for row in rows if row["waiver"]]
+    selected = [row for row in rows if not args.ids or row["id"] in args.ids]
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    if args.build_only:
+        return build_only(selected, args.jobs)
+
+    # The baseline runs each test once on an unchanged copy, so that a test that fails on its own
+    # is never counted as a kill.
+    baseline_copy = make_copy(None, BUILD / "baseline")
+    unit_names = sorted({name for row in selected for name in row["test"]
+                         if units_of([name]) is not None})
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        baseline_futures = {name: pool.submit(run_baseline, name, baseline_copy, args)
+                            for name in unit_names}
+        futures = [pool.submit(run_mutant, row, args) for row in selected]
+        baseline = {name: future.result() for name, future in baseline_futures.items()}
+        for name, (state, detail) in baseline.items():
+            if state != "pass":
+                print(f"BASELINE {name}: {state} {detail}")
+
+        counts = {}
+        for row, future in zip(selected, futures):
+            state, detail = future.result()
+            verdict, reason = classify(row, state, detail, baseline)
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print(f"{verdict} {row['id']} {row['file']}:{row['line']} "
+                  f"({' '.join(row['test'])}): {reason}", flush=True)
+
+    killed = counts.get("KILLED", 0)
+    survived = counts.get("SURVIVED", 0) + counts.get("WAIVED", 0)
+    passed = killed + counts.get("WAIVED", 0)
+    failed = len(selected) - passed
+    if len(waivers) > MAX_WAIVERS:
+        print(f"{len(waivers)} waivers ({' '.join(waivers)}), at most {MAX_WAIVERS} are allowed")
+        failed += 1
+    print(f"{killed} killed, {survived} survived")
+    print(f"mutants: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def build_one(row):
+    folder = BUILD / row["id"]
+    folder.mkdir(parents=True, exist_ok=True)
+    units = units_of(row["test"])
+    if units is None:
+        return "ERROR", f"no unit test named {' '.join(row['test'])}"
+    try:
+        copy = make_copy(row, folder)
+    except LineGone as gone:
+        return "LINE GONE", str(gone)
+    ok, _ = lint_copy(copy, units, folder)
+    if ok:
+        return "BUILDS", ""
+    return "NO BUILD", f"log {(folder / 'lint.log').relative_to(ROOT)}"
+
+
+def build_only(selected, jobs):
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        futures = [pool.submit(build_one, row) for row in selected]
+        for row, future in zip(selected, futures):
+            verdict, detail = future.result()
+            if verdict == "BUILDS":
+                passed += 1
+            else:
+                failed += 1
+            suffix = f": {detail}" if detail else ""
+            print(f"{verdict} {row['id']} {row['file']}:{row['line']}{suffix}")
+    print(f"mutant builds: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
