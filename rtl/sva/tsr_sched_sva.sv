@@ -95,6 +95,11 @@ module tsr_sched_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) (words_now & ~words_expected) == '0)
   else $error("a dispatch holds a word index at or above n");
 
+  // An empty group would read a bank row for no engine
+  a_dispatch_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) !disp_valid || disp_mask != '0)
+  else $error("a group was dispatched with no word");
+
   a_dispatch_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       !settle_last || dispatched_q == words_expected)
