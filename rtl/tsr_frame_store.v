@@ -135,7 +135,8 @@ module tsr_frame_store #(
     end
   end
 
-  assign disp_busy = busy_reg;
+  // A dispatch in the last stream cycle is taken, because every later stage keeps its own copy
+  assign disp_busy = busy_reg && !stream_last;
 
   // Read issue: engine e's element sits in bank (w + s) mod 4
 

@@ -69,6 +69,7 @@ module tsr_frame_store_sva #(
     input out_rd_en,
     input out_rd_half,
     input busy_reg,
+    input stream_last,
     input first_reg,
     input half_reg,
     input [ENGINES-1:0] mask_reg,
@@ -145,7 +146,7 @@ module tsr_frame_store_sva #(
 
   // Dispatch and write-back rules
   a_dispatch_when_free :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> !busy_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> !busy_reg || stream_last);
 
   a_dispatch_length :
   assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> (disp_n >= `TSR_NMIN));
@@ -263,6 +264,7 @@ bind tsr_frame_store tsr_frame_store_sva #(
     .out_rd_en(out_rd_en),
     .out_rd_half(out_rd_half),
     .busy_reg(busy_reg),
+    .stream_last(stream_last),
     .first_reg(first_reg),
     .half_reg(half_reg),
     .mask_reg(mask_reg),
