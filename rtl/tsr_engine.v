@@ -189,6 +189,8 @@ module tsr_engine (
   reg [ARM_DELAY-1:0] arm_delay_reg;
   reg read_active_reg;
   reg [IDX_W-1:0] read_deg_reg;
+  reg [IDX_W-1:0] read_sym_reg;
+  reg read_in_word_reg;
   reg [1:0] read_slot_reg;
   reg read_pass_reg;
   reg read_bypass_reg;
@@ -199,17 +201,31 @@ module tsr_engine (
       arm_delay_reg <= {ARM_DELAY{1'b0}};
       read_active_reg <= 1'b0;
       read_deg_reg <= {IDX_W{1'b0}};
+      read_in_word_reg <= 1'b0;
     end else begin
       arm_delay_reg <= {arm_delay_reg[ARM_DELAY-2:0], load_valid};
       if (sweep_arm) begin
         read_active_reg <= 1'b1;
         read_deg_reg <= {IDX_W{1'b0}};
+        read_in_word_reg <= 1'b1;
       end else if (read_active_reg) begin
         read_deg_reg <= read_deg_reg + 1'b1;
+        if (read_sym_reg == {IDX_W{1'b0}}) begin
+          read_in_word_reg <= 1'b0;
+        end
         if (read_deg_reg == LAST_DEGREE) begin
           read_active_reg <= 1'b0;
         end
       end
+    end
+  end
+
+  // The symbol counts down from n-1 beside the degree, to keep the subtract off the read path
+  always @(posedge clk) begin
+    if (sweep_arm) begin
+      read_sym_reg <= mode_n - 1'b1;
+    end else if (read_active_reg) begin
+      read_sym_reg <= read_sym_reg - 1'b1;
     end
   end
 
@@ -222,8 +238,8 @@ module tsr_engine (
   end
 
   // Degree m holds symbol j = n-1-m; degrees n..62 are the shortened region
-  wire read_in_word = (read_deg_reg < mode_n);
-  wire [IDX_W-1:0] read_sym = mode_n - 1'b1 - read_deg_reg;
+  wire read_in_word = read_in_word_reg;
+  wire [IDX_W-1:0] read_sym = read_sym_reg;
   reg [PMAX*POS_W-1:0] read_lrb_pos;
 
   // Slot 3 never occurs. It reads as slot 0, so the netlist matches simulation
