@@ -122,7 +122,11 @@ def make_copy(row, folder):
     lines = target.read_text().split("\n")
     number = row["line"]
     if number > len(lines) or lines[number - 1].strip() != row["old text"]:
-        raise LineGone(f"{row['file']}:{number} no longer reads the old text")
+        # Edits above the line move it: follow the text while it stays unique
+        places = [k + 1 for k, text in enumerate(lines) if text.strip() == row["old text"]]
+        if len(places) != 1:
+            raise LineGone(f"{row['file']}:{number} no longer reads the old text")
+        number = places[0]
     current = lines[number - 1]
     indent = current[:len(current) - len(current.lstrip())]
     lines[number - 1] = indent + row["new text"]
