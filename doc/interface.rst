@@ -39,7 +39,7 @@ Both streams follow AXI4-Stream: a beat transfers in a cycle with tvalid and tre
 Reset
 -----
 
-The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken.
+The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer whose setup phase fell while rst_n was low completes in its access phase without effect and reads zero.
 
 The detector is not reset with the block and may be in the middle of a frame. After reset the input discards beats until one carries s_axis_tuser, so the tail of an old frame never pairs with a new job.
 
@@ -168,7 +168,7 @@ Two abort writes resolve one after the other, so they mark two different jobs.
 Interrupt
 ---------
 
-irq is high while any enabled cause is set.
+irq comes from a register. It rises in the cycle after an enabled cause is set and falls in the cycle after the last enabled cause clears.
 
 ======  ============  =====================================================================
 bit     cause         set by
