@@ -10,7 +10,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import tsr_gf as gf  # noqa: E402
-from tsr_model import NO_METRIC, SOFT_MAX, Mode, decode_word, decode_words  # noqa: E402
+from tsr_model import NO_METRIC, SOFT_MAX, Mode, decode_word, decode_words, sat  # noqa: E402
 
 BITS = gf.SYMBOL_BITS
 KINDS = [
@@ -22,6 +22,9 @@ COMPETITOR_KINDS = ("competitor", "metric_tie", "balanced_tie", "low_snr")
 TIE_KINDS = ("metric_tie", "balanced_tie")
 EDGES = (-32, -31, 31, 32)
 SEARCH_TRIES = 40
+# Three in a row cover the three word-buffer slots whatever slot the run starts in
+CANCEL_RUN = 3
+CANCEL_BLOCK = 8
 
 
 def pack_symbol(values):
@@ -251,6 +254,132 @@ def lrb_tie_word(rng, mode):
     return rin
 
 
+# Flip-and-correct cancellation
+
+def pattern_bits(out, p):
+    """Flipped and corrected bits of every pattern of the first word of a decode_words result."""
+    lrb = out["lrb"][0]
+    patterns = 1 << p
+    flips = np.zeros((patterns, out["diff"].shape[2]), dtype=np.int64)
+    for q in range(p):
+        flips[np.arange(patterns) >> q & 1 == 1, lrb[q]] = 1
+    corrections = out["diff"][0].astype(np.int64) ^ flips
+    return flips, corrections
+
+
+def outcome_from_metrics(out, rin, metric, beta):
+    """Decision bits and W of the first word for the given pattern metrics."""
+    valid = out["valid"][0]
+    diff = out["diff"][0].astype(np.int64)
+    if out["bypass"][0]:
+        return out["decided"][0], out["extrinsic"][0]
+    if not valid.any():
+        return out["hard"][0], sat(beta * (1 - 2 * out["hard"][0]) - rin)
+    metric = np.where(valid, metric, NO_METRIC)
+    best = int(np.argmin(metric))
+    chosen = diff[best]
+    decided = out["hard"][0] ^ chosen
+    differs = (diff != chosen[None, :]) & valid[:, None]
+    competitor = np.where(differs, metric[:, None], NO_METRIC).min(axis=0)
+    sign = 1 - 2 * decided
+    rprime = np.where(competitor < NO_METRIC, (competitor - metric[best]) * sign, beta * sign)
+    return decided, sat(rprime - rin)
+
+
+def cancellation_details(rin, mode, h):
+    """What the flip-and-correct cancellation does in one word.
+
+    Without the cancellation a bit that is flipped and corrected back adds
+    its |R_in| twice. Every codeword reached by such a pattern is also reached
+    by the same pattern without that flip, at a lower index and with no
+    cancellation, so the decision and W should come out the same either way.
+    """
+    rin = np.asarray(rin, dtype=np.int64)
+    beta = mode.beta[h - 1]
+    out = decode_words(rin[None, :], mode.n, mode.r, mode.p, beta, mode.bypass_en, mode.bypass_thr)
+    reliability = np.abs(rin)
+    valid = out["valid"][0]
+    flips, corrections = pattern_bits(out, mode.p)
+    cancelled = ((flips & corrections) * reliability[None, :]).sum(axis=1)
+    metric = ((flips + corrections) * reliability[None, :]).sum(axis=1)
+    decided, extrinsic = outcome_from_metrics(out, rin, metric, beta)
+
+    diff = out["diff"][0]
+    chosen = diff[out["best"][0]]
+    reaches_decision = valid & (diff == chosen[None, :]).all(axis=1)
+    usable = bool(out["any_valid"][0]) and not bool(out["bypass"][0])
+    distinct = len({diff[index].tobytes() for index in np.flatnonzero(valid)})
+    return {
+        "cancelled": np.where(valid, cancelled, 0),
+        "in_decision": usable and bool((cancelled[reaches_decision] > 0).any()),
+        "in_competitor": usable and bool((cancelled[valid & ~reaches_decision] > 0).any()),
+        "distinct": distinct,
+        "changes_outcome": usable and not (
+            np.array_equal(decided, out["decided"][0]) and np.array_equal(extrinsic, out["extrinsic"][0])
+        ),
+    }
+
+
+def shows_cancellation(details):
+    return details["distinct"] >= 2 and (details["in_decision"] or details["in_competitor"])
+
+
+def cancel_word(rng, mode, h):
+    """Two nearby codewords, with an LRB moved into a corrected symbol of one of them.
+
+    The bit takes the magnitude of an LRB that the target pattern does not flip,
+    and hands its own magnitude to that LRB, so Y0 stays as it was. The target
+    pattern plus the moved bit then reaches the same codeword, correcting the
+    moved bit back.
+    """
+    n, p = mode.n, mode.p
+    beta = mode.beta[h - 1]
+    rin = None
+    for _ in range(SEARCH_TRIES):
+        if rng.integers(3):
+            made = two_codeword_word(rng, mode, balanced=bool(rng.integers(2)), tie=False)
+        else:
+            made = low_snr_word(rng, mode)
+        if made is None:
+            continue
+        rin = made
+        out = decode_words(rin[None, :], n, mode.r, p, beta, mode.bypass_en, mode.bypass_thr)
+        if out["bypass"][0] or not out["any_valid"][0]:
+            continue
+
+        # Target a corrected pattern of the decision or of another codeword
+        valid = out["valid"][0]
+        diff = out["diff"][0]
+        chosen = diff[out["best"][0]]
+        reaches_decision = (diff == chosen[None, :]).all(axis=1)
+        corrected = valid & (out["degree"][0] > 0)
+        targets = np.flatnonzero(corrected & (reaches_decision == bool(rng.integers(2))))
+        if targets.size == 0:
+            targets = np.flatnonzero(corrected)
+        if targets.size == 0:
+            continue
+        target = int(rng.choice(targets))
+
+        flips, corrections = pattern_bits(out, p)
+        lrb = out["lrb"][0]
+        spare = [int(lrb[q]) for q in range(p) if not target >> q & 1 and rin[lrb[q]] != 0]
+        symbols = {int(bit) // BITS for bit in np.flatnonzero(corrections[target])}
+        movable = [
+            BITS * j + b for j in sorted(symbols) for b in range(BITS)
+            if not corrections[target, BITS * j + b] and BITS * j + b not in lrb and rin[BITS * j + b] != 0
+        ]
+        if not spare or not movable:
+            continue
+        moved = int(rng.choice(movable))
+        swapped = int(rng.choice(spare))
+        magnitude = np.abs(rin)
+        magnitude[[moved, swapped]] = magnitude[[swapped, moved]]
+        candidate = signed((rin < 0).astype(np.int64), magnitude)
+        if shows_cancellation(cancellation_details(candidate, mode, h)):
+            return candidate
+    return rin
+
+
 def make_word(kind, rng, mode, h):
     n, r = mode.n, mode.r
     nbits = n * BITS
@@ -312,6 +441,8 @@ def make_word(kind, rng, mode, h):
         return rin
     if kind == "lrb_tie":
         return lrb_tie_word(rng, mode)
+    if kind == "cancel":
+        return cancel_word(rng, mode, h)
     return rng.integers(-SOFT_MAX, SOFT_MAX + 1, nbits)
 
 
@@ -343,13 +474,34 @@ def write_word(out, index, mode, h, rin, result):
     out.write(f"DONE {int(result.failed)}\n")
 
 
+def word_kinds(rng, words, run):
+    """Three cancel words in a row somewhere in every run, the other kinds in turn around them.
+
+    Runs shorter than three take the cancel words in blocks of eight words instead.
+    """
+    block = run if run >= CANCEL_RUN else CANCEL_BLOCK
+    kinds = []
+    turn = 0
+    for start in range(0, words, block):
+        size = min(block, words - start)
+        first = int(rng.integers(0, size - CANCEL_RUN + 1)) if size >= CANCEL_RUN else size
+        for position in range(size):
+            if first <= position < first + CANCEL_RUN:
+                kinds.append("cancel")
+            else:
+                kinds.append(KINDS[turn % len(KINDS)])
+                turn += 1
+    return kinds
+
+
 def write_vectors(out, seed, words, p=None, run=1):
     """Write the words and return one record per word."""
     rng = np.random.default_rng(seed)
+    kinds_of = word_kinds(rng, words, run)
     records = []
     for start in range(0, words, run):
         indices = range(start, min(start + run, words))
-        kinds = [KINDS[index % len(KINDS)] for index in indices]
+        kinds = [kinds_of[index] for index in indices]
         mode = random_mode(rng, p)
         if any(kind.startswith("bypass") for kind in kinds):
             mode.bypass_en = True
@@ -362,9 +514,11 @@ def write_vectors(out, seed, words, p=None, run=1):
                 "kind": kind,
                 "mode": mode,
                 "h": h,
+                "index": index,
                 "rin": rin,
                 "result": result,
                 "details": soft_details(rin, mode, h),
+                "cancellation": cancellation_details(rin, mode, h),
             })
     return records
 
@@ -401,6 +555,17 @@ def summary(records):
     ties = sum(len(record["details"]["tied"]) >= 2 for record in records)
     boundary = sum(record["details"]["lrb_boundary_tie"] for record in records)
     lines.append(f"{ties} words with tied distinct candidates, {boundary} with tied magnitudes at the LRB boundary")
+
+    cancel = [record for record in records if record["kind"] == "cancel"]
+    shown = [record for record in cancel if shows_cancellation(record["cancellation"])]
+    by_slot = [sum(record["index"] % 3 == slot for record in shown) for slot in range(3)]
+    lines.append(
+        f"cancel: {len(shown)} of {len(cancel)} words reach a candidate through a flipped bit corrected back, "
+        "by word number mod 3: " + ", ".join(f"{slot}: {count}" for slot, count in enumerate(by_slot))
+    )
+    everywhere = [record for record in records if shows_cancellation(record["cancellation"])]
+    changed = sum(record["cancellation"]["changes_outcome"] for record in records)
+    lines.append(f"all words: {len(everywhere)} show the cancellation, {changed} change outcome without it")
     return lines
 
 

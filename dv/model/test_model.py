@@ -591,7 +591,8 @@ def read_vector_file(path):
 
 @pytest.fixture(scope="module")
 def vector_records():
-    return gen_engine_vectors.write_vectors(io.StringIO(), 11, 3 * len(gen_engine_vectors.KINDS), run=6)
+    # Runs of 8 hold five words of the other kinds, so 96 words give each of them three turns
+    return gen_engine_vectors.write_vectors(io.StringIO(), 11, 96, run=8)
 
 
 def candidates_from_patterns(result, n):
@@ -625,7 +626,11 @@ def test_engine_vector_runs(tmp_path):
         assert w == expected.w and decision == expected.decision and failed == int(expected.failed)
 
     records = gen_engine_vectors.write_vectors(io.StringIO(), 9, 40, run=8)
-    assert all(len({record["kind"] for record in records[start : start + 8]}) >= 6 for start in range(0, 40, 8))
+    for start in range(0, 40, 8):
+        kinds = [record["kind"] for record in records[start : start + 8]]
+        assert len(set(kinds)) >= 5
+        first = kinds.index("cancel")
+        assert kinds.count("cancel") == 3 and kinds[first : first + 3] == ["cancel"] * 3
 
 
 def test_competitor_kinds(vector_records):
@@ -695,3 +700,73 @@ def test_edge_kind(vector_records):
         assert np.array_equal(w[np.abs(raw) >= 31], np.sign(raw[np.abs(raw) >= 31]) * 31)
         hit |= edges
     assert hit == set(gen_engine_vectors.EDGES)
+
+
+def cancelled_flips(result, rin):
+    """(pattern index, flipped LRBs its corrections set back) for every valid pattern, from the pattern list."""
+    found = []
+    for pattern in result.patterns:
+        if not pattern.valid:
+            continue
+        corrected = set()
+        for degree, value in pattern.corrections:
+            symbol = len(result.y0) - 1 - degree
+            corrected |= {BITS * symbol + b for b in range(BITS) if value >> b & 1}
+        back = [position for position in pattern.flips if position in corrected and rin[position] != 0]
+        found.append((pattern.index, back))
+    return found
+
+
+def test_cancel_kind(vector_records):
+    chosen = [record for record in vector_records if record["kind"] == "cancel"]
+    slots = [0, 0, 0]
+    reached = set()
+    for record in chosen:
+        result, rin, n = record["result"], record["rin"], record["mode"].n
+        assert not result.bypass and not result.failed
+        found = candidates_from_patterns(result, n)
+        assert len({bits.tobytes() for _, _, bits in found}) >= 2
+        decided = gf.symbols_to_bits(result.decision)
+        codeword = {index: bits for index, _, bits in found}
+        with_back = [index for index, back in cancelled_flips(result, rin) if back]
+        assert with_back
+        reached |= {bool(np.array_equal(codeword[index], decided)) for index in with_back}
+        slots[record["index"] % 3] += 1
+    assert reached == {False, True}
+    assert min(slots) >= 5, slots
+
+    # Taking the cancelled bits off a second time must show at the outputs
+    seen = []
+    for record in chosen:
+        rin, mode, h = record["rin"], record["mode"], record["h"]
+        beta = mode.beta[h - 1]
+        out = model.decode_words(rin[None, :], mode.n, mode.r, mode.p, beta, mode.bypass_en, mode.bypass_thr)
+        flips, corrections = gen_engine_vectors.pattern_bits(out, mode.p)
+        reliability = np.abs(rin)
+        metric = ((flips ^ corrections) * reliability).sum(axis=1)
+        metric -= 2 * ((flips & corrections) * reliability).sum(axis=1)
+        decided, w = gen_engine_vectors.outcome_from_metrics(out, rin, metric, beta)
+        seen.append(not (np.array_equal(decided, out["decided"][0]) and np.array_equal(w, record["result"].w)))
+    assert np.mean(seen) >= 0.8, np.mean(seen)
+
+
+def test_cancellation_never_changes_outcome(vector_records):
+    # The same pattern without the cancelled flips reaches the same codeword at a lower index, so a
+    # missed cancellation never shows at the outputs
+    for record in vector_records:
+        result, rin, mode = record["result"], record["rin"], record["mode"]
+        if result.bypass or result.failed:
+            continue
+        found = candidates_from_patterns(result, mode.n)
+        codeword = {index: bits for index, _, bits in found}
+        lrbs = [position for position, _ in result.lrbs]
+        for index, back in cancelled_flips(result, rin):
+            if not back:
+                continue
+            plain = index & ~sum(1 << lrbs.index(position) for position in back)
+            assert plain in codeword and np.array_equal(codeword[plain], codeword[index])
+
+        details = record["cancellation"]
+        assert not details["changes_outcome"]
+        if record["kind"] == "cancel":
+            assert details["cancelled"].max() > 0
