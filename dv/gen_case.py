@@ -7,7 +7,9 @@ A case is a JSON object:
   engines     engine count the case is written for (default 4)
   watchdog    cycle limit (default estimated from the jobs)
   smoke       true to include the case in the short Verilator run
-  status      "irq" (collect status words on the interrupt) or "poll"
+  status      "irq" (collect status words on the interrupt), "poll", or
+              "host" (the host lines read STATUS themselves; polling starts
+              at DRAIN)
   poll        [min, max] cycles between status polls
   stalls      source (per mille), source_gap and source_gap_max (rare idle
               gaps before a frame, count per 100,000 cycles), sink (per
@@ -18,19 +20,33 @@ A case is a JSON object:
               bypass_en, bypass_thr, alpha, beta
   jobs        list of jobs in submission order, each with tag, optional
               mode overrides, optional phase (count of block resets before
-              it is submitted) and frame
-  events      list of {"do": "abort" | "reset", trigger, ...}, trigger one
-              of after_beat (with optional of_job), at_cycle, after_frames
-              or when_decoding; an abort names its target job and the
-              state it is expected in ("load" or "decode"); a reset has a
-              length in cycles
+              it is submitted), optional host (script lines run just
+              before its submit) and frame
+  events      list of {"do": "abort" | "reset" | "calibrate" | "release",
+              trigger, ...}, trigger one of after_beat (with optional
+              of_job), at_cycle, after_frames, after_status (words read in
+              the phase), after_push (words queued in the phase),
+              after_out_beat or when_decoding, then an optional delay in cycles. An abort names its target
+              job (null for none, "any" for unchecked) and the state the
+              job is in: "wait" (frame not started), "load", "loaded" or
+              "decode". An abort with "sync": "start" or "end" and of_job
+              is timed to resolve offset cycles after that job's decode
+              start or end. "calibrate" releases a held job and measures
+              its decode timing, "release" lets a held frame go. A reset
+              has a length in cycles and optional "first": "read" or
+              "write" for an APB access in the first cycle after it.
   host        {"before": [...], "after": [...]} extra host script lines
   irq_sticky  interrupt causes the extra host lines leave set (bits 1 to 3)
+  irq_final   the sticky causes expected at the end, where host lines clear
+              some (default: length errors of the last phase and irq_sticky)
+  random      {"jobs": N, "aborts": N, "reads": N, ...} draws jobs, frames,
+              aborts and register reads from the seed (see random_case)
 
 A frame is {"ebn0": dB, "seed": N, "fading": bool}, {"zero": true} or
 {"codeword": true}, with optional "tlast" (beats early when negative, late
 when positive), "junk" (beats without tuser ahead of it), "start_cycle" and
-"garbage" (false leaves the ignored input bits at zero).
+"garbage" (false leaves the ignored input bits at zero) and "hold"
+("first" or "last": that beat waits for a calibrate, release or timed abort).
 """
 
 import argparse
@@ -41,6 +57,9 @@ import sys
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+# The script's own folder holds tool folders (coverage, for one) that would
+# hide installed packages of the same name, so only the model folder is added.
+sys.path = [path for path in sys.path if os.path.abspath(path or ".") != HERE]
 sys.path.insert(0, os.path.join(HERE, "model"))
 
 import tsr_channel  # noqa: E402
@@ -62,11 +81,51 @@ ADDR_IRQ_ENABLE = 0x03C
 LEVEL_MASK = 0x0001_0F07
 IRQ_STATUS_AVAIL = 1 << 0
 IRQ_LEN_ERR = 1 << 2
-STATUS_TAG = 0xFF
-STATUS_ABORTED = 1 << 14
-STATUS_LEN_ERR = 1 << 15
-STATUS_VALID = 1 << 31
 BEAT_MASK = (1 << 64) - 1
+ABORT_STATES = {"none": 0, "wait": 1, "load": 2, "loaded": 3, "decode": 4, "any": 9}
+HOLDS = {None: 0, "first": 1, "last": 2}
+RANDOM_MODES = [(32, 3, 3), (33, 3, 4), (35, 5, 3), (40, 5, 3), (45, 3, 5), (36, 7, 3)]
+
+
+def random_case(case):
+    """Expand a "random" block into jobs, events and host lines.
+
+    Every job gets a random mode from a small fast set, a random frame and a
+    random tag. Aborts land a random time after a random number of status
+    words, with their outcome left to the testbench's job tracker, and register reads, STATUS polls and interrupt
+    enable changes are spread between the submits.
+    """
+    spec = case["random"]
+    rng = np.random.default_rng(case["seed"] + 7919)
+    jobs = []
+    for index in range(spec.get("jobs", 8)):
+        n, r, p = RANDOM_MODES[int(rng.integers(0, len(RANDOM_MODES)))]
+        mode = {"n": n, "r": r, "p": p, "cap": int(rng.integers(1, 4)), "early_stop": bool(rng.integers(0, 4) != 0)}
+        frame = {"ebn0": float(rng.choice([4.5, 5.5, 6.5, 8.0]))}
+        if rng.integers(0, 4) == 0:
+            frame["junk"] = int(rng.integers(1, 5))
+        job = {"tag": int(rng.integers(0, 256)), "mode": mode, "frame": frame}
+        lines = []
+        for _ in range(int(rng.integers(0, spec.get("reads", 3) + 1))):
+            choice = int(rng.integers(0, 5))
+            if choice == 0:
+                lines.append("R 0 54535231 ffffffff")
+            elif choice == 1:
+                lines.append(f"RD {ADDR_LEVEL:x}")
+            elif choice == 2:
+                lines.append(f"RD {ADDR_IRQ_STATUS:x}")
+            elif choice == 3:
+                lines.append("RD 30")
+            else:
+                lines.append(f"WAIT {int(rng.integers(1, 300)):x}")
+        job["host"] = lines
+        jobs.append(job)
+    events = []
+    for count in sorted(int(c) for c in rng.integers(0, len(jobs) - 1, spec.get("aborts", 2))):
+        events.append({"do": "abort", "after_push": count, "delay": int(rng.integers(0, 3000)), "target": "any"})
+    case["jobs"] = jobs
+    case["events"] = events
+    return case
 
 
 def job_mode(case, job):
@@ -167,6 +226,8 @@ def generate(case_path, out_dir):
         case = json.load(handle)
     name = os.path.splitext(os.path.basename(case_path))[0]
     case.setdefault("seed", 1)
+    if "random" in case:
+        case = random_case(case)
     os.makedirs(out_dir, exist_ok=True)
     rng = np.random.default_rng(case["seed"])
     jobs = case["jobs"]
@@ -184,17 +245,30 @@ def generate(case_path, out_dir):
         for index in members:
             beats = frame_beats(case, index, jobs[index], modes[index], rng)
             beat_base[index] = sent + len(stream)
-            records.append((phase, jobs[index].get("frame", {}).get("start_cycle", 0), beats))
+            frame = jobs[index].get("frame", {})
+            records.append((phase, frame.get("start_cycle", 0), index, HOLDS[frame.get("hold")], beats))
             stream += beats
         sent += len(stream)
         for index, beats in zip(members, pair_frames(stream, members)):
             received[index] = beats
 
-    # Aborts the case expects
+    # Aborts the case expects, checked by the testbench's job tracker, which
+    # also turns the expectations of every aborted job into its aborted form
     aborted = {}
+    abort_lines = []
     for event in case.get("events", []):
-        if event["do"] == "abort" and "target" in event:
-            aborted[event["target"]] = event["state"]
+        if event["do"] != "abort":
+            continue
+        target = event.get("target")
+        if target == "any":
+            abort_lines.append(f"{event.get('phase', 0)} -2 9")
+            continue
+        state = ABORT_STATES[event.get("state", "none")]
+        if target is None:
+            state = 0
+        else:
+            aborted[target] = event["state"]
+        abort_lines.append(f"{event.get('phase', 0)} {-1 if target is None else target} {state}")
 
     # Reference model
     out_lines, status_lines, wmon_lines, summary = [], [], [], []
@@ -203,35 +277,28 @@ def generate(case_path, out_dir):
         phase = job.get("phase", 0)
         tag = job["tag"] & 0xFF
         samples, len_err = unpack_input(received[index], mode.n)
-        state = aborted.get(index)
-        if state == "load":
-            status = status_word(tag, 0, 0, 1, 0, 0)
-            status_lines.append(f"{phase} {index} {status:x} {~STATUS_LEN_ERR & 0xFFFFFFFF:x} -1")
-            summary.append(f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p}: aborted while loading")
-            continue
         result = decode_frame(samples, mode)
-        if len_err:
+        if len_err and aborted.get(index) not in ("wait", "load", "loaded"):
             sticky[phase] |= IRQ_LEN_ERR
-        if state == "decode":
-            mask = STATUS_TAG | STATUS_ABORTED | STATUS_VALID | STATUS_LEN_ERR
-            status = status_word(tag, 0, 0, 1, len_err, 0)
-            status_lines.append(f"{phase} {index} {status:x} {mask:x} {result.hi_used}")
-            wmon_lines.append(f"{phase} {index} {mode.n} {result.hi_used} 1")
-            summary.append(f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p}: aborted while decoding")
-            continue
         status = status_word(tag, result.hi_used, result.converged, 0, len_err, result.failed)
         status_lines.append(f"{phase} {index} {status:x} ffffffff -1")
         for beat_index, (user, last, data) in enumerate(pack_output(result.decision, mode.n, mode.r, status)):
             out_lines.append(f"{phase} {index} {beat_index} {user} {last} {data & BEAT_MASK:016x}")
         wmon_lines.append(f"{phase} {index} {mode.n} {result.hi_used} 0")
         write_w_dump(os.path.join(out_dir, f"w_{index}.hex"), result, mode.n)
+        note = f" (aborted, {aborted[index]})" if index in aborted else ""
         summary.append(
             f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p} cap {mode.cap}: hi_used {result.hi_used} "
-            f"converged {int(result.converged)} failed {result.failed} len_err {int(len_err)} status {status:08x}"
+            f"converged {int(result.converged)} failed {result.failed} len_err {int(len_err)} status {status:08x}{note}"
         )
+    job_lines = [f"{job.get('phase', 0)} {index}" for index, job in enumerate(jobs)]
+    prior = {}
+    for index, job in enumerate(jobs):
+        prior[index] = sum(1 for other in jobs[:index] if other.get("phase", 0) == job.get("phase", 0))
 
     # Host script
-    irq_mode = case.get("status", "irq") == "irq"
+    status_mode = case.get("status", "irq")
+    irq_mode = status_mode == "irq"
     host = []
     for phase in phases:
         host.append(f"PHASE {phase:x}")
@@ -242,11 +309,12 @@ def generate(case_path, out_dir):
         for index, (job, mode) in enumerate(zip(jobs, modes)):
             if job.get("phase", 0) != phase:
                 continue
+            host += job.get("host", [])
             for register, value in mode.registers().items():
                 host.append(f"W {REGISTERS[register]:x} {value:x}")
             host.append(f"SUBMIT {job['tag'] & 0xFF:x}")
     host += case.get("host", {}).get("after", [])
-    final_sticky = sticky[phases[-1]] | case.get("irq_sticky", 0)
+    final_sticky = case.get("irq_final", sticky[phases[-1]] | case.get("irq_sticky", 0))
     host += [
         "DRAIN",
         f"R {ADDR_LEVEL:x} 0 {LEVEL_MASK:x}",
@@ -270,12 +338,30 @@ def generate(case_path, out_dir):
             events.append(f"WAITCYCLE {event['at_cycle']:x}")
         if "after_frames" in event:
             events.append(f"WAITOUT {event['after_frames']:x}")
+        if "after_status" in event:
+            events.append(f"WAITSTAT {event['after_status']:x}")
+        if "after_push" in event:
+            events.append(f"WAITPUSH {event['after_push']:x}")
+        if "after_out_beat" in event:
+            events.append(f"WAITOBEAT {event['after_out_beat']:x}")
         if event.get("when_decoding"):
             events.append("WAITDEC")
-        if event["do"] == "abort":
+        if "delay" in event:
+            events.append(f"WAIT {event['delay']:x}")
+        if event["do"] == "abort" and "sync" in event:
+            job = event["of_job"]
+            offset = event.get("offset", 0) & 0xFFFFFFFF
+            command = {"start": "SYNCSTART", "end": "SYNCEND"}[event["sync"]]
+            events.append(f"{command} {job:x} {prior[job]:x} {offset:x}")
+        elif event["do"] == "abort":
             events.append("ABORT")
         elif event["do"] == "reset":
-            events.append(f"RESET {event.get('length', 8):x}")
+            first = {None: 0, "read": 1, "write": 2}[event.get("first")]
+            events.append(f"RESET {event.get('length', 8):x} {first:x}")
+        elif event["do"] == "calibrate":
+            events.append(f"CALIBRATE {event['job']:x} {prior[event['job']]:x}")
+        elif event["do"] == "release":
+            events.append(f"RELEASE {event['job']:x}")
         else:
             raise ValueError(f"unknown event {event['do']}")
     events.append("END")
@@ -296,7 +382,7 @@ def generate(case_path, out_dir):
         "sink_long_min": stalls.get("sink_long_min", 1000),
         "sink_long_max": stalls.get("sink_long_max", 4000),
         "sink_start": stalls.get("sink_start", 0),
-        "irq_mode": int(irq_mode),
+        "irq_mode": {"poll": 0, "irq": 1, "host": 2}[status_mode],
         "poll_min": poll[0],
         "poll_max": poll[1],
     }
@@ -308,10 +394,12 @@ def generate(case_path, out_dir):
         "status_exp.txt": status_lines,
         "wmon.txt": wmon_lines,
         "summary.txt": summary,
+        "jobs.txt": job_lines,
+        "aborts.txt": abort_lines,
     }
     input_lines = [f"frames {len(records)}"]
-    for phase, start_cycle, beats in records:
-        input_lines.append(f"frame {phase} {len(beats)} {start_cycle}")
+    for phase, start_cycle, index, hold, beats in records:
+        input_lines.append(f"frame {phase} {len(beats)} {start_cycle} {index} {hold}")
         input_lines += [f"{user} {last} {data & BEAT_MASK:016x}" for user, last, data in beats]
     files["input.txt"] = input_lines
     for file_name, lines in files.items():

@@ -4,4 +4,5 @@ dv/tb/tb_axis_sink.sv
 dv/tb/tb_scoreboard.sv
 dv/tb/tb_host.sv
 dv/tb/tb_w_monitor.sv
+dv/tb/tb_perf_monitor.sv
 dv/tb/tb_top.sv

@@ -23,7 +23,12 @@ module tb_axis_source (
     int unsigned first;
     int unsigned count;
     int unsigned start_cycle;
+    int          job;
+    int unsigned hold;
   } frame_t;
+
+  localparam int HoldFirst = 1;
+  localparam int HoldLast = 2;
 
   frame_t frames[$];
   logic [65:0] beats[$];
@@ -47,8 +52,8 @@ module tb_axis_source (
     end
     code = $fscanf(fd, "frames %d\n", frame_count);
     for (int f = 0; f < frame_count; f++) begin
-      code = $fscanf(fd, "frame %d %d %d\n", frame.phase, frame.count, frame.start_cycle);
-      if (code != 3) begin
+      code = $fscanf(fd, "frame %d %d %d %d %d\n", frame.phase, frame.count, frame.start_cycle, frame.job, frame.hold);
+      if (code != 5) begin
         fail($sformatf("input.txt: bad header of frame %0d", f));
         break;
       end
@@ -76,6 +81,14 @@ module tb_axis_source (
     end
   end
 
+  // A held beat waits for the host to name the cycle it goes out in.
+  task automatic wait_release(input int job);
+    tb_pkg::held_job = job;
+    while (!tb_pkg::release_cycle.exists(job) || tb_pkg::cycle < tb_pkg::release_cycle[job]) @(negedge clk);
+    tb_pkg::held_job = -1;
+    tb_pkg::drive_cycle[job] = tb_pkg::cycle;
+  endtask
+
   // One frame; returns 0 when a reset withdrew its first beat. Beats are
   // driven at the falling edge and tready is sampled just after it, so the
   // handshake seen here is the one the block sees at the next rising edge.
@@ -84,8 +97,12 @@ module tb_axis_source (
 
     sent = 1'b1;
     for (int unsigned beat = 0; beat < frames[f].count; beat++) begin
-      while (rng.chance(stall_per_mille)) @(negedge clk);
-      if (beat == 0 && rng.rare(gap_count)) repeat (rng.range(1, gap_max)) @(negedge clk);
+      if (beat == 0 && frames[f].hold == HoldFirst) wait_release(frames[f].job);
+      else if (beat == frames[f].count - 1 && frames[f].hold == HoldLast) wait_release(frames[f].job);
+      else begin
+        while (rng.chance(stall_per_mille)) @(negedge clk);
+        if (beat == 0 && rng.rare(gap_count)) repeat (rng.range(1, gap_max)) @(negedge clk);
+      end
       if (beat == 0 && frames[f].phase < phase) return;
 
       {m_tuser, m_tlast, m_tdata} = beats[frames[f].first+beat];

@@ -32,7 +32,19 @@ module tb_host (
   localparam logic [11:0] AddrLevel = 12'h034;
   localparam logic [11:0] AddrSubmit = 12'h028;
   localparam logic [11:0] AddrAbort = 12'h02C;
+  localparam logic [11:0] AddrId = 12'h000;
+  localparam logic [11:0] AddrMode = 12'h004;
+  localparam logic [11:0] AddrBypass = 12'h008;
+  localparam logic [11:0] AddrAlpha1 = 12'h014;
+  localparam logic [11:0] AddrIrqStatus = 12'h038;
+  localparam logic [11:0] AddrIrqEnable = 12'h03C;
+  localparam logic [31:0] IdValue = 32'h5453_5231;
+  localparam logic [31:0] ModeReset = 32'h0108_473F;
   localparam int JobSlots = 4;
+  localparam int IrqHost = 2;
+  // The abort write is set up at one falling edge, sampled two rising edges
+  // later and resolved at the edge after that.
+  localparam int AbortLatency = 2;
 
   typedef struct {
     string       op;
@@ -46,6 +58,10 @@ module tb_host (
   bit bus_busy = 1'b0;
   bit events_done = 1'b0;
   bit status_done = 1'b0;
+  bit draining = 1'b0;
+  int unsigned phase_statuses = 0;
+  int cal_latency = -1;
+  int cal_duration = -1;
   tb_rng rng;
 
   // Scripts
@@ -131,35 +147,87 @@ module tb_host (
     release_bus();
   endtask
 
-  // Block reset, with the bus held so that no transfer straddles it
-  task automatic block_reset(input int unsigned length);
+  // Block reset, with the bus held so that no transfer straddles it unless
+  // the case asks for one. Mode bit 0 reads ID in the first cycle after
+  // reset, bit 1 writes ALPHA1 with an access phase that waits through the
+  // last reset cycles and completes in that first cycle.
+  task automatic block_reset(input int unsigned length, input int unsigned mode);
+    logic [31:0] data;
+    logic slverr;
+
     acquire();
     phase++;
+    phase_statuses = 0;
     note($sformatf("host resets the block for %0d cycles, phase %0d", length, phase));
     reset_request = 1'b1;
-    repeat (length) @(negedge clk);
-    reset_request = 1'b0;
+    if (mode[1]) begin
+      repeat (length > 2 ? length - 2 : 1) @(negedge clk);
+      fork
+        begin
+          repeat (2) @(negedge clk);
+          reset_request = 1'b0;
+        end
+        access (1'b1, AddrAlpha1, 32'h9abc_def1, 4'hF, data, slverr);
+      join
+      if (slverr !== 1'b0) fail("ALPHA1 write across the end of reset gave pslverr");
+    end else begin
+      repeat (length) @(negedge clk);
+      reset_request = 1'b0;
+      if (mode[0]) begin
+        access (1'b0, AddrId, 32'h0, 4'h0, data, slverr);
+        if (slverr !== 1'b0 || data !== IdValue)
+          fail($sformatf("ID read in the first cycle after reset gave %h pslverr %b", data, slverr));
+      end
+    end
     do @(negedge clk); while (!rst_n);
+
+    if (mode != 0) begin
+      check_read(AddrAlpha1, mode[1] ? 32'h9abc_def1 : 32'h0, "ALPHA1 after reset");
+      check_read(AddrMode, ModeReset, "MODE after reset");
+      check_read(AddrBypass, 32'h1F, "BYPASS after reset");
+      check_read(AddrLevel, 32'h0, "LEVEL after reset");
+      check_read(AddrIrqStatus, 32'h0, "IRQ_ST after reset");
+      check_read(AddrIrqEnable, 32'h0, "IRQ_EN after reset");
+      check_read(AddrStatus, 32'h0, "STATUS after reset");
+      if (irq !== 1'b0) fail("irq high after reset");
+    end
     release_bus();
+  endtask
+
+  task automatic check_read(input logic [11:0] addr, input logic [31:0] value, input string what);
+    logic [31:0] data;
+    logic slverr;
+    access (1'b0, addr, 32'h0, 4'h0, data, slverr);
+    if (slverr !== 1'b0 || data !== value) fail($sformatf("%s: read %h pslverr %b, expected %h", what, data, slverr, value));
+  endtask
+
+  // One STATUS read; a valid word goes to the scoreboard
+  task automatic pop_status(output bit valid);
+    logic [31:0] data;
+    logic slverr;
+    access (1'b0, AddrStatus, 32'h0, 4'h0, data, slverr);
+    if (slverr) fail("STATUS read returned pslverr");
+    valid = data[31];
+    if (valid) begin
+      status_word = data;
+      status_seq++;
+      phase_statuses++;
+    end
   endtask
 
   // Status collection
   task automatic drain_status(input int unsigned seen_phase, input bit expect_word);
-    logic [31:0] data;
-    logic slverr;
+    bit valid;
     bit first;
 
     first = 1'b1;
     acquire();
     while (phase == seen_phase) begin
-      access (1'b0, AddrStatus, 32'h0, 4'h0, data, slverr);
-      if (slverr) fail("STATUS read returned pslverr");
-      if (!data[31]) begin
+      pop_status(valid);
+      if (!valid) begin
         if (first && expect_word) fail("irq was high but STATUS read empty");
         break;
       end
-      status_word = data;
-      status_seq++;
       first = 1'b0;
     end
     release_bus();
@@ -168,7 +236,12 @@ module tb_host (
   task automatic status_thread();
     int unsigned seen_phase;
     forever begin
-      if (irq_mode != 0) begin
+      if (irq_mode == IrqHost) begin
+        // The main script reads STATUS itself until it reaches DRAIN.
+        @(negedge clk);
+        if (drained) break;
+        if (draining && rst_n) drain_status(phase, 1'b0);
+      end else if (irq_mode != 0) begin
         @(negedge clk);
         while (!(irq === 1'b1 && rst_n) && !drained) @(negedge clk);
         if (drained) break;
@@ -183,6 +256,111 @@ module tb_host (
       end
     end
     status_done = 1'b1;
+  endtask
+
+  // Timed aborts. The job's frame is held before its last beat until the
+  // block has finished every earlier job, so its decode starts a fixed time
+  // after that beat, as measured on a calibration job of the same mode.
+  task automatic wait_idle(input int job, input int prior, input int unsigned run_phase);
+    while (phase == run_phase && !(tb_pkg::held_job == job && tb_pkg::status_pushes >= prior && !tb_pkg::decoding_now))
+      @(negedge clk);
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic abort_write(output int setup_cycle);
+    logic [31:0] unused;
+    logic slverr;
+    setup_cycle = tb_pkg::cycle;
+    tb_pkg::last_abort_write = setup_cycle;
+    access (1'b1, AddrAbort, 32'h1, 4'hF, unused, slverr);
+    if (slverr !== 1'b0) fail("abort write gave pslverr");
+  endtask
+
+  task automatic calibrate(input int job, input int prior, input int unsigned run_phase);
+    wait_idle(job, prior, run_phase);
+    tb_pkg::release_cycle[job] = tb_pkg::cycle + 1;
+    while (phase == run_phase && !tb_pkg::end_cycle.exists(job)) @(negedge clk);
+    if (phase != run_phase) return;
+    cal_latency  = tb_pkg::pop_cycle[job] - tb_pkg::drive_cycle[job];
+    cal_duration = tb_pkg::end_cycle[job] - tb_pkg::pop_cycle[job];
+    note($sformatf("job %0d: decode starts %0d cycles after the last beat and lasts %0d cycles", job, cal_latency,
+                   cal_duration));
+  endtask
+
+  task automatic abort_at_start(input int job, input int prior, input int offset, input int unsigned run_phase);
+    int now;
+    int setup_cycle;
+    int write_cycle;
+    int unsigned wait_cycles;
+
+    if (cal_latency < 0) begin
+      fail("timed abort at a decode start without a calibration job");
+      return;
+    end
+    wait_idle(job, prior, run_phase);
+    acquire();
+    now = tb_pkg::cycle;
+    wait_cycles = cal_latency + offset > AbortLatency ? cal_latency + offset - AbortLatency : 0;
+    write_cycle = now + 1 + wait_cycles;
+    tb_pkg::release_cycle[job] = write_cycle + AbortLatency - cal_latency - offset;
+    while (tb_pkg::cycle < write_cycle) @(negedge clk);
+    abort_write(setup_cycle);
+    release_bus();
+    repeat (4) @(negedge clk);
+    if (tb_pkg::last_abort_resolve != setup_cycle + AbortLatency)
+      fail($sformatf("abort set up at cycle %0d resolved at %0d", setup_cycle, tb_pkg::last_abort_resolve));
+    if (offset >= 0) begin
+      while (phase == run_phase && !tb_pkg::pop_cycle.exists(job)) @(negedge clk);
+      if (phase == run_phase && tb_pkg::last_abort_resolve - tb_pkg::pop_cycle[job] != offset)
+        fail($sformatf(
+             "abort meant for %0d cycles after the decode start of job %0d resolved at cycle %0d, the start was at %0d",
+             offset,
+             job,
+             tb_pkg::last_abort_resolve,
+             tb_pkg::pop_cycle[job]
+             ));
+    end
+    note($sformatf("abort timed at decode start of job %0d %0d", job, offset));
+  endtask
+
+  task automatic abort_at_end(input int job, input int prior, input int offset, input int unsigned run_phase);
+    int setup_cycle;
+    int write_cycle;
+
+    if (cal_duration < 0) begin
+      fail("timed abort at a decode end without a calibration job");
+      return;
+    end
+    wait_idle(job, prior, run_phase);
+    tb_pkg::release_cycle[job] = tb_pkg::cycle + 1;
+    while (phase == run_phase && !tb_pkg::pop_cycle.exists(job)) @(negedge clk);
+    if (phase != run_phase) return;
+    write_cycle = tb_pkg::pop_cycle[job] + cal_duration + offset - AbortLatency;
+    if (write_cycle <= tb_pkg::cycle + 1) begin
+      fail("decode too short to time an abort at its end");
+      return;
+    end
+    while (tb_pkg::cycle < write_cycle - 1) @(negedge clk);
+    acquire();
+    while (tb_pkg::cycle < write_cycle) @(negedge clk);
+    abort_write(setup_cycle);
+    release_bus();
+    repeat (4) @(negedge clk);
+    if (setup_cycle != write_cycle || tb_pkg::last_abort_resolve != setup_cycle + AbortLatency)
+      fail($sformatf("abort meant for cycle %0d set up at %0d resolved at %0d", write_cycle + AbortLatency, setup_cycle,
+                     tb_pkg::last_abort_resolve));
+    if (offset >= 0) begin
+      while (phase == run_phase && !tb_pkg::end_cycle.exists(job)) @(negedge clk);
+      if (phase == run_phase && tb_pkg::last_abort_resolve - tb_pkg::end_cycle[job] != offset)
+        fail($sformatf(
+             "abort meant for %0d cycles after the decode end of job %0d resolved at cycle %0d, the end was at %0d",
+             offset,
+             job,
+             tb_pkg::last_abort_resolve,
+             tb_pkg::end_cycle[job]
+             ));
+    end
+    note($sformatf("abort timed at decode end of job %0d %0d", job, offset));
   endtask
 
   // Script commands
@@ -248,10 +426,35 @@ module tb_host (
             fail($sformatf("%s: submit of tag %h accepted, expected a refusal", where, command.arg[0]));
         end
         "ABORT": begin
-          bus_write(AddrAbort, 32'h1, 4'hF, slverr);
-          if (slverr !== 1'b0) fail($sformatf("%s: abort write gave pslverr", where));
+          int setup_cycle;
+          acquire();
+          abort_write(setup_cycle);
+          release_bus();
           note($sformatf("%s: abort written", name));
         end
+        "POP": begin
+          bit valid;
+          acquire();
+          pop_status(valid);
+          release_bus();
+          if (command.arg[0] != 2 && valid !== command.arg[0][0])
+            fail($sformatf("%s: STATUS read gave VALID %b, expected %0d", where, valid, command.arg[0]));
+        end
+        "RD": begin
+          if (command.arg[0][11:0] == AddrStatus) begin
+            bit valid;
+            acquire();
+            pop_status(valid);
+            release_bus();
+          end else bus_read(command.arg[0][11:0], data, slverr);
+        end
+        "WAITSTAT": while (phase_statuses < command.arg[0] && phase == script_phase) @(negedge clk);
+        "WAITPUSH": while (tb_pkg::status_pushes < command.arg[0] && phase == script_phase) @(negedge clk);
+        "WAITOBEAT": while (tb_pkg::out_beats < command.arg[0] && phase == script_phase) @(negedge clk);
+        "RELEASE": tb_pkg::release_cycle[command.arg[0]] = tb_pkg::cycle;
+        "CALIBRATE": calibrate(command.arg[0], command.arg[1], script_phase);
+        "SYNCSTART": abort_at_start(command.arg[0], command.arg[1], $signed(command.arg[2]), script_phase);
+        "SYNCEND": abort_at_end(command.arg[0], command.arg[1], $signed(command.arg[2]), script_phase);
         "WAIT": repeat (command.arg[0]) @(negedge clk);
         "WAITCYCLE": while (tb_pkg::cycle < command.arg[0]) @(negedge clk);
         "WAITBEAT": while (beats_sent < command.arg[0] && phase == script_phase) @(negedge clk);
@@ -259,8 +462,10 @@ module tb_host (
         "WAITDEC": begin
           do bus_read(AddrLevel, data, slverr); while (!data[16] && phase == script_phase);
         end
-        "RESET": block_reset(command.arg[0]);
+        "RESET": block_reset(command.arg[0], command.arg[1]);
         "DRAIN": begin
+          draining = 1'b1;
+          while (!events_done) @(negedge clk);
           while (!drained) @(negedge clk);
           while (!status_done) @(negedge clk);
         end

@@ -1,9 +1,31 @@
-// Shared testbench helpers: failure log and stall generator
+// Shared testbench helpers: failure log, stall generator and job bookkeeping
 package tb_pkg;
 
   int unsigned error_count = 0;
   string first_error = "";
   int unsigned cycle = 0;
+
+  // Abort outcome of each job, by case job index, as the job tracker resolved it
+  localparam int AbortNone = 0;
+  localparam int AbortWait = 1;
+  localparam int AbortLoad = 2;
+  localparam int AbortLoaded = 3;
+  localparam int AbortDecode = 4;
+  int abort_state[int];
+
+  // Held frame beats and the cycles the timed tests align on, by job index
+  int held_job = -1;
+  int release_cycle[int];
+  int drive_cycle[int];
+  int pop_cycle[int];
+  int end_cycle[int];
+  int last_abort_write = -1;
+  int last_abort_resolve = -1;
+
+  // Per-phase progress seen at the ports and the contract probes
+  int unsigned out_beats = 0;
+  int unsigned status_pushes = 0;
+  bit decoding_now = 1'b0;
 
   // Every checker reports through here; the verdict quotes the first reason.
   function automatic void fail(string reason);
@@ -14,6 +36,10 @@ package tb_pkg;
 
   function automatic void note(string text);
     $display("[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic int aborted_as(int job);
+    return abort_state.exists(job) ? abort_state[job] : AbortNone;
   endfunction
 
   // xorshift32, so stalls repeat exactly in every simulator for one seed

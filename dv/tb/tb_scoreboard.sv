@@ -32,6 +32,11 @@ module tb_scoreboard (
     int          hi_max;
   } status_t;
 
+  localparam logic [31:0] StatusTag = 32'h0000_00FF;
+  localparam logic [31:0] StatusAborted = 32'h0000_4000;
+  localparam logic [31:0] StatusLenErr = 32'h0000_8000;
+  localparam logic [31:0] StatusValid = 32'h8000_0000;
+
   beat_t out_expected[$];
   status_t status_expected[$];
   int unsigned out_index = 0;
@@ -104,6 +109,8 @@ module tb_scoreboard (
       note($sformatf("reset: scoreboard moves on to phase %0d", phase));
     end
 
+    // An aborted job sends nothing, so its expected beats are passed over.
+    while (out_index < out_expected.size() && tb_pkg::aborted_as(out_expected[out_index].job) != AbortNone) out_index++;
     if (rst_n && loaded && m_tvalid && m_tready) check_beat();
     if (status_seq != status_seen && loaded) begin
       status_seen = status_seq;
@@ -157,6 +164,19 @@ module tb_scoreboard (
       return;
     end
     exp_status = status_expected[status_index];
+    case (tb_pkg::aborted_as(exp_status.job))
+      AbortNone: ;
+      AbortDecode: begin
+        exp_status.value = (exp_status.value & (StatusTag | StatusLenErr)) | StatusAborted | StatusValid;
+        exp_status.mask = StatusTag | StatusLenErr | StatusAborted | StatusValid;
+        exp_status.hi_max = status_expected[status_index].value[12:8];
+      end
+      default: begin
+        exp_status.value = (exp_status.value & StatusTag) | StatusAborted | StatusValid;
+        exp_status.mask = ~StatusLenErr;
+        exp_status.hi_max = -1;
+      end
+    endcase
     if ((status_word & exp_status.mask) !== (exp_status.value & exp_status.mask))
       fail($sformatf(
            "status of job %0d: expected %h (mask %h), seen %h",

@@ -271,9 +271,270 @@ module tb_top;
     end
   end
 
+  // Job tracker: follows every job from submit to decode end at the ports
+  // and the scheduler's pop and decoding, resolves each abort as the
+  // specification orders it and compares the result with the case.
+  typedef struct {
+    int phase;
+    int job;
+  } job_ref_t;
+
+  typedef struct {
+    int phase;
+    int target;
+    int state;
+  } abort_ref_t;
+
+  localparam int MaxJobs = 256;
+  localparam int TargetNone = -1;
+  localparam int TargetAny = -2;
+  localparam int StateAny = 9;
+  localparam int StatusDepth = 8;
+
+  job_ref_t case_jobs[$];
+  abort_ref_t case_aborts[$];
+  int local_jobs[$];
+  int abort_index = 0;
+  int tracker_phase = 0;
+  int submitted = 0;
+  int opened = 0;
+  int closed = 0;
+  int popped = 0;
+  int current_job = -1;
+  bit in_frame = 1'b0;
+  bit started[MaxJobs];
+  bit ended[MaxJobs];
+  bit marked[MaxJobs];
+  int resolve_edge = -1;
+  bit decoding_seen = 1'b0;
+  bit tracker_rst_seen = 1'b0;
+  int status_level = 0;
+  bit tracker_loaded = 1'b0;
+
+  function automatic string state_name(int state);
+    case (state)
+      AbortNone: return "none";
+      AbortWait: return "wait";
+      AbortLoad: return "load";
+      AbortLoaded: return "loaded";
+      AbortDecode: return "decode";
+      default: return "any";
+    endcase
+  endfunction
+
+  task automatic load_tracker();
+    int fd;
+    job_ref_t job;
+    abort_ref_t abort;
+
+    fd = $fopen({case_dir, "/jobs.txt"}, "r");
+    if (fd == 0) fail({"cannot open ", case_dir, "/jobs.txt"});
+    else begin
+      while ($fscanf(fd, "%d %d\n", job.phase, job.job) == 2) case_jobs.push_back(job);
+      $fclose(fd);
+    end
+    fd = $fopen({case_dir, "/aborts.txt"}, "r");
+    if (fd == 0) fail({"cannot open ", case_dir, "/aborts.txt"});
+    else begin
+      while ($fscanf(fd, "%d %d %d\n", abort.phase, abort.target, abort.state) == 3) case_aborts.push_back(abort);
+      $fclose(fd);
+    end
+  endtask
+
+  function automatic void enter_phase(int phase);
+    tracker_phase = phase;
+    local_jobs.delete();
+    foreach (case_jobs[index]) if (case_jobs[index].phase == phase) local_jobs.push_back(case_jobs[index].job);
+    while (abort_index < case_aborts.size() && case_aborts[abort_index].phase < phase) abort_index++;
+    submitted = 0;
+    opened = 0;
+    closed = 0;
+    popped = 0;
+    current_job = -1;
+    in_frame = 1'b0;
+    resolve_edge = -1;
+    status_level = 0;
+    foreach (started[k]) begin
+      started[k] = 1'b0;
+      ended[k] = 1'b0;
+      marked[k] = 1'b0;
+    end
+    tb_pkg::out_beats = 0;
+    tb_pkg::status_pushes = 0;
+  endfunction
+
+  function automatic int global_job(int local_index);
+    return local_index < local_jobs.size() ? local_jobs[local_index] : MaxJobs + local_index;
+  endfunction
+
+  function automatic void resolve_abort(int edge_cycle);
+    int target;
+    int state;
+    int want_target;
+    int want_state;
+
+    target = TargetNone;
+    state  = AbortNone;
+    for (int k = 0; k < submitted; k++) begin
+      if (!marked[k] && !(started[k] && ended[k])) begin
+        target = k;
+        if (started[k]) state = AbortDecode;
+        else if (closed > k) state = AbortLoaded;
+        else if (opened > k) state = AbortLoad;
+        else state = AbortWait;
+        break;
+      end
+    end
+    tb_pkg::last_abort_resolve = edge_cycle;
+    if (target != TargetNone) begin
+      marked[target] = 1'b1;
+      tb_pkg::abort_state[global_job(target)] = state;
+      note($sformatf("abort resolved at cycle %0d on job %0d, %s", edge_cycle, global_job(target), state_name(state)));
+    end else note($sformatf("abort resolved at cycle %0d with no job to mark", edge_cycle));
+
+    if (abort_index >= case_aborts.size() || case_aborts[abort_index].phase != tracker_phase) begin
+      fail($sformatf("an abort resolved at cycle %0d that the case does not expect", edge_cycle));
+      return;
+    end
+    want_target = case_aborts[abort_index].target;
+    want_state  = case_aborts[abort_index].state;
+    abort_index++;
+    if (want_target == TargetAny) return;
+    if (target == TargetNone ? want_target != TargetNone : (want_target != global_job(target)
+        || (want_state != StateAny && want_state != state)))
+      fail($sformatf(
+           "abort at cycle %0d marked job %0d (%s), the case expects job %0d (%s)",
+           edge_cycle,
+           target == TargetNone ? -1 : global_job(target),
+           state_name(state),
+           want_target,
+           state_name(want_state)
+           ));
+  endfunction
+
+  logic apb_xfer;
+  logic status_beat;
+
+  assign apb_xfer = rst_n && apb_psel && apb_penable && apb_pready;
+  assign status_beat = out_tvalid && out_tready && out_tlast && out_tuser;
+
+  always @(posedge clk) begin
+    int unsigned edge_cycle;
+    bit push;
+    bit read_status;
+
+    edge_cycle = tb_pkg::cycle;
+    if (!tracker_loaded) begin
+      if (start) begin
+        load_tracker();
+        enter_phase(0);
+        tracker_loaded = 1'b1;
+      end
+    end else if (!rst_n) begin
+      if (tracker_rst_seen) enter_phase(tracker_phase + 1);
+      tracker_rst_seen = 1'b0;
+      decoding_seen = 1'b0;
+    end else begin
+      tracker_rst_seen = 1'b1;
+
+      // Decode end of the previous edge, then the abort resolved there
+      if (decoding_seen && !u_dut.u_scheduler.decoding) begin
+        if (current_job < 0) fail("DECODING fell with no decode started");
+        else begin
+          ended[current_job] = 1'b1;
+          tb_pkg::end_cycle[global_job(current_job)] = edge_cycle - 1;
+        end
+      end
+      if (resolve_edge >= 0 && edge_cycle > resolve_edge) begin
+        resolve_abort(resolve_edge);
+        resolve_edge = -1;
+      end
+      decoding_seen = u_dut.u_scheduler.decoding;
+      tb_pkg::decoding_now = u_dut.u_scheduler.decoding;
+
+      // Register reads against the queue counts before this edge
+      if (apb_xfer && !apb_pwrite) begin
+        case (apb_paddr[11:2])
+          10'h00C:
+          if (apb_prdata[31] !== (status_level > 0))
+            fail($sformatf("STATUS read gave VALID %b with %0d words queued", apb_prdata[31], status_level));
+          10'h00D:
+          if (apb_prdata[11:8] !== status_level[3:0] || apb_prdata[2:0] !== 3'(submitted - popped)
+              || apb_prdata[16] !== u_dut.u_scheduler.decoding)
+            fail($sformatf(
+                 "LEVEL read %h, expected JOBS %0d STATUS_LEVEL %0d DECODING %b",
+                 apb_prdata,
+                 submitted - popped,
+                 status_level,
+                 u_dut.u_scheduler.decoding
+                 ));
+          10'h00E:
+          if (apb_prdata[0] !== (status_level > 0))
+            fail($sformatf("IRQ_ST.STATUS_AVAIL read %b with %0d words queued", apb_prdata[0], status_level));
+          default: ;
+        endcase
+      end
+
+      // Submits and aborts
+      if (apb_xfer && apb_pwrite && apb_paddr[11:2] == 10'h00A) begin
+        if (apb_pslverr === 1'b0) begin
+          if (submitted - popped >= 4) fail("SUBMIT accepted with four jobs queued");
+          submitted++;
+        end else if (apb_pslverr !== 1'b1) fail("SUBMIT pslverr is X");
+      end
+      if (apb_xfer && apb_pwrite && apb_paddr[11:2] == 10'h00B && apb_pwdata[0]) resolve_edge = edge_cycle + 1;
+
+      // Input frames pair with jobs in submission order
+      if (in_tvalid && in_tready) begin
+        if (!in_frame) begin
+          if (opened >= submitted) fail("input took a beat while no job waited for a frame");
+          else if (in_tuser) begin
+            tb_pkg::note($sformatf("frame of job %0d opens", global_job(opened)));
+            opened++;
+            in_frame = 1'b1;
+          end
+        end
+        if (in_frame && in_tlast) begin
+          closed++;
+          in_frame = 1'b0;
+        end
+      end
+
+      // Decode start, or an aborted job leaving the queue
+      if (u_dut.u_scheduler.pop) begin
+        if (popped >= submitted) fail("the scheduler popped an empty job queue");
+        else if (!marked[popped]) begin
+          if (current_job >= 0 && !ended[current_job])
+            fail($sformatf("job %0d started decoding before job %0d ended", global_job(popped), global_job(current_job)));
+          current_job = popped;
+          started[popped] = 1'b1;
+          tb_pkg::pop_cycle[global_job(popped)] = edge_cycle;
+        end
+        popped++;
+      end
+
+      // Status queue as the ports see it
+      push = u_dut.u_status_fifo.push;
+      read_status = apb_xfer && !apb_pwrite && apb_paddr[11:2] == 10'h00C;
+      if (status_beat && !push) fail("a status beat transferred without queueing its status word");
+      if (status_beat && status_level >= StatusDepth && !read_status)
+        fail("a status beat transferred while the status queue was full");
+      if (out_tvalid && out_tready) tb_pkg::out_beats++;
+      if (push) tb_pkg::status_pushes++;
+      status_level = status_level + push - (read_status && status_level > 0);
+      if (status_level > StatusDepth) fail("status queue model went past eight words");
+    end
+  end
+
+  task automatic check_aborts_done();
+    if (abort_index < case_aborts.size() && case_aborts[abort_index].phase == tracker_phase)
+      fail($sformatf("%0d expected aborts never resolved", case_aborts.size() - abort_index));
+  endtask
+
   // Verdict
   task automatic finish_test();
     if (!u_host.events_done) fail("the event script did not run to its end");
+    check_aborts_done();
     $display("checked %0d output beats, %0d status words, %0d decodes with %0d extrinsic writes, at cycle %0d",
              u_scoreboard.beats_checked, statuses_read, u_w_monitor.decodes_checked, u_w_monitor.writes_checked,
              tb_pkg::cycle);

@@ -67,8 +67,21 @@ module tb_w_monitor #(
   end
 
   // Half-iteration and frame bookkeeping
+  // A job aborted while decoding stops early, so only its values are checked.
+  function automatic bit cut_short();
+    return tb_pkg::aborted_as(current.job) == AbortDecode;
+  endfunction
+
+  // An abort in the cycle a decode starts can stop it before any dispatch,
+  // so an aborted decode that has already ended has nothing left to follow.
+  function automatic bit never_decodes(int unsigned job);
+    int state;
+    state = tb_pkg::aborted_as(job);
+    return state != AbortNone && (state != AbortDecode || tb_pkg::end_cycle.exists(job));
+  endfunction
+
   task automatic close_half();
-    if (active && half > 0 && !current.skip && writes != current.n * current.n)
+    if (active && half > 0 && !current.skip && !cut_short() && writes != current.n * current.n)
       fail($sformatf(
            "W monitor: job %0d half-iteration %0d wrote %0d symbols, expected %0d",
            current.job,
@@ -81,7 +94,7 @@ module tb_w_monitor #(
   task automatic close_decode();
     close_half();
     if (active && !current.skip) begin
-      if (half != current.hi_used)
+      if (cut_short() ? half > current.hi_used : half != current.hi_used)
         fail($sformatf("W monitor: job %0d ran %0d half-iterations, model %0d", current.job, half, current.hi_used));
       decodes_checked++;
     end
@@ -90,6 +103,7 @@ module tb_w_monitor #(
 
   task automatic open_decode();
     close_decode();
+    while (index < decodes.size() && decodes[index].phase == phase && never_decodes(decodes[index].job)) index++;
     if (index >= decodes.size() || decodes[index].phase != phase) begin
       fail("W monitor: a decode started that the case does not expect");
       return;
@@ -199,7 +213,7 @@ module tb_w_monitor #(
   // Called once the case has drained
   task automatic finish();
     close_decode();
-    while (index < decodes.size() && decodes[index].phase < phase) index++;
+    while (index < decodes.size() && (decodes[index].phase < phase || never_decodes(decodes[index].job))) index++;
     if (index < decodes.size())
       fail($sformatf(
            "W monitor: %0d expected decodes never started (next job %0d)", decodes.size() - index, decodes[index].job));
