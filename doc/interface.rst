@@ -39,7 +39,7 @@ Both streams follow AXI4-Stream: a beat transfers in a cycle with tvalid and tre
 Reset
 -----
 
-The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer whose setup phase fell while rst_n was low completes in its access phase without effect and reads zero.
+The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
 
 The detector is not reset with the block and may be in the middle of a frame. After reset the input discards beats until one carries s_axis_tuser, so the tail of an old frame never pairs with a new job.
 

@@ -115,17 +115,18 @@ module tsr_apb_regs (
     endcase
   end
 
-  // A transfer whose setup phase fell in reset completes without effect.
+  // The decode follows the bus without a reset and holds through a waiting access phase,
+  // so a transfer set up during reset is taken in the first cycle after it.
   reg [SEL_W-1:0] sel_reg;
   reg             unmapped_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (setup) begin
+      sel_reg <= sel_decode;
+      unmapped_reg <= unmapped_decode;
+    end else if (!access) begin
       sel_reg <= {SEL_W{1'b0}};
       unmapped_reg <= 1'b0;
-    end else begin
-      sel_reg <= setup ? sel_decode : {SEL_W{1'b0}};
-      unmapped_reg <= setup && unmapped_decode;
     end
   end
 
