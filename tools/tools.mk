@@ -12,3 +12,9 @@ ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches $(foreach f,$(2),--
 SYNTH_CMD := gatesyn
 PNR_EXE := $(shell command -v laypnr)
 EQ_CMD := eqcheck
+
+# synthesis of a top at the slow corner: $(1) top, $(2) file list, $(3) constraints, $(4) netlist, $(5) parameters
+SYNTH_RUN = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
+  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc $(3) --same-polarity --threads $(JOBS) \
+  $(foreach g,$(5),-G $(g)) -o $(4) -f $(2)
+SYNTH_REPORT = grep -E "FLOW-04[06]" $(1)
