@@ -9,5 +9,7 @@ rtl/tsr_alg_lane.v
 rtl/tsr_cand_select.v
 rtl/tsr_soft_out.v
 rtl/tsr_engine.v
+rtl/sva/tsr_front_sva.sv
+rtl/sva/tsr_lane_sva.sv
 rtl/sva/tsr_engine_sva.sv
 dv/engine/tb_engine.sv
