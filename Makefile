@@ -18,7 +18,7 @@ sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files}
 
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
+.PHONY: accuracy mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
 
 all: ci
 
@@ -47,17 +47,22 @@ test-model:
 	$(PYTHON) -m pytest -q dv/model
 
 test-units:
-	$(PYTHON) dv/run_units.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt '$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/run_units.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 test-top:
-	$(PYTHON) dv/run_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt '$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/tests/figures.py
+
+# Bit errors of the design against the floating-point decoder at three points of the waterfall
+accuracy:
+	$(PYTHON) dv/tests/accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 test-top-verilator:
 	$(PYTHON) dv/run_tests.py --verilator --smoke --jobs $(JOBS)
 
 # Deliberate one-line faults on copies of the design, each against its named test
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt '$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 # Synthesis read of the whole design
 elab:
