@@ -1,4 +1,4 @@
-// Engine checkers: word-buffer lifetime, best candidate, write order and word spacing
+// Engine checkers: word buffer, candidate metric, best candidate, write order and word spacing
 `include "tsr_defs.vh"
 
 module tsr_engine_sva (
@@ -11,10 +11,15 @@ module tsr_engine_sva (
     input logic wb_wr_en,
     input logic [1:0] wb_wr_slot,
     input logic [5:0] wb_wr_addr,
+    input logic [`TSR_SOFT_SYM_W-1:0] wb_wr_data,
+    input logic fe_done,
+    input logic [1:0] fe_slot,
+    input logic [`TSR_PMAX*`TSR_POS_W-1:0] fe_lrb_pos,
     input logic soft_rd_en,
     input logic [1:0] soft_rd_slot,
     input logic [5:0] soft_rd_addr,
     input logic result_valid,
+    input logic [1:0] result_slot,
     input logic result_pass,
     input logic result_bypass,
     input logic [`TSR_LANES-1:0] lane_result_valid,
@@ -22,6 +27,7 @@ module tsr_engine_sva (
     input logic [`TSR_LANES*`TSR_METRIC_W-1:0] lane_result_metric,
     input logic [`TSR_LANES*2-1:0] lane_result_cnt,
     input logic [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] lane_result_deg,
+    input logic [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] lane_result_val,
     input logic sel_valid,
     input logic sel_best_ok,
     input logic [`TSR_PAT_W-1:0] sel_best_index,
@@ -39,6 +45,9 @@ module tsr_engine_sva (
   localparam int SYM_W = `TSR_SYM_W;
   localparam int CORR_W = `TSR_TMAX * `TSR_SYM_W;
   localparam int DEPTH = `TSR_NMAX;
+  localparam int PMAX = `TSR_PMAX;
+  localparam int POS_W = `TSR_POS_W;
+  localparam int SOFT_W = `TSR_SOFT_W;
   localparam int SELECT_LAT = 3;
 
   default clocking cb @(posedge clk);
@@ -78,6 +87,90 @@ module tsr_engine_sva (
         soft_rd_slot,
         soft_rd_addr
     );
+
+  // Shadow copies of each slot's R_in and LRB positions
+  logic [`TSR_SOFT_SYM_W-1:0] shadow_rin[3][DEPTH];
+  logic [PMAX*POS_W-1:0] shadow_lrb_pos[3];
+
+  always_ff @(posedge clk) begin
+    if (wb_wr_en && wb_wr_slot != 2'd3 && int'(wb_wr_addr) < DEPTH) begin
+      shadow_rin[wb_wr_slot][wb_wr_addr] <= wb_wr_data;
+    end
+    if (fe_done && fe_slot != 2'd3) shadow_lrb_pos[fe_slot] <= fe_lrb_pos;
+  end
+
+  function automatic int reliability(input logic [1:0] slot, input logic [5:0] sym,
+                                     input logic [2:0] b);
+    logic signed [SOFT_W-1:0] value;
+    value = shadow_rin[slot][sym][b*SOFT_W+:SOFT_W];
+    return (value < 0) ? -int'(value) : int'(value);
+  endfunction
+
+  // Sum of |R_in| over the bits where the candidate differs from Y0
+  function automatic int spec_metric(input logic [1:0] slot, input logic [`TSR_PAT_W-1:0] pattern,
+                                     input logic [2:0] p, input logic [5:0] n,
+                                     input logic [1:0] cnt, input logic [CORR_W-1:0] deg,
+                                     input logic [CORR_W-1:0] val);
+    logic [PMAX*POS_W-1:0] lrb_pos;
+    int sum;
+    int sym;
+    logic [SYM_W-1:0] change;
+    logic corrected;
+    lrb_pos = shadow_lrb_pos[slot];
+    sum = 0;
+
+    // Corrected symbols, less the flips they take back
+    for (int u = 0; u < int'(cnt); u++) begin
+      sym = int'(n) - 1 - int'(deg[u*SYM_W+:SYM_W]);
+      if (sym >= 0) begin
+        change = val[u*SYM_W+:SYM_W];
+        for (int q = 0; q < int'(p); q++) begin
+          if (pattern[q] && int'(lrb_pos[q*POS_W+3+:6]) == sym) begin
+            change[lrb_pos[q*POS_W+:3]] ^= 1'b1;
+          end
+        end
+        for (int b = 0; b < SYM_W; b++) begin
+          if (change[b]) sum += reliability(slot, 6'(sym), 3'(b));
+        end
+      end
+    end
+
+    // Flips in symbols that are not corrected
+    for (int q = 0; q < int'(p); q++) begin
+      sym = int'(lrb_pos[q*POS_W+3+:6]);
+      corrected = 1'b0;
+      for (int u = 0; u < int'(cnt); u++) begin
+        if (int'(n) - 1 - int'(deg[u*SYM_W+:SYM_W]) == sym) corrected = 1'b1;
+      end
+      if (pattern[q] && !corrected) sum += reliability(slot, 6'(sym), lrb_pos[q*POS_W+:3]);
+    end
+    return sum;
+  endfunction
+
+  // Every valid candidate carries its specified metric. The slot and pass come from the
+  // engine's internal result_slot_reg and result_pass_reg, which travel beside the lanes.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_metric
+    wire [`TSR_PAT_W-1:0] pattern = {result_pass, 4'(lane)};
+    wire [METRIC_W-1:0] metric = lane_result_metric[lane*METRIC_W+:METRIC_W];
+    wire [1:0] cnt = lane_result_cnt[lane*2+:2];
+    wire [CORR_W-1:0] deg = lane_result_deg[lane*CORR_W+:CORR_W];
+    wire [CORR_W-1:0] val = lane_result_val[lane*CORR_W+:CORR_W];
+
+    int expected;
+
+    always_comb expected = spec_metric(result_slot, pattern, mode_p, mode_n, cnt, deg, val);
+
+    a_metric_as_specified :
+    assert property (lane_result_valid[lane] && lane_result_ok[lane] |-> int'(metric) == expected)
+    else
+      $error(
+          "slot %0d pattern %0d carries metric %0d, the specification gives %0d",
+          result_slot,
+          pattern,
+          metric,
+          expected
+      );
+  end
 
   // Reference best of one pass: least metric, lowest lane on ties
   logic pass_ok;
@@ -235,10 +328,15 @@ bind tsr_engine tsr_engine_sva u_engine_sva (
     .wb_wr_en(wb_wr_en),
     .wb_wr_slot(wb_wr_slot),
     .wb_wr_addr(wb_wr_addr),
+    .wb_wr_data(wb_wr_data),
+    .fe_done(fe_done),
+    .fe_slot(fe_slot),
+    .fe_lrb_pos(fe_lrb_pos),
     .soft_rd_en(soft_rd_en),
     .soft_rd_slot(soft_rd_slot),
     .soft_rd_addr(soft_rd_addr),
     .result_valid(result_valid),
+    .result_slot(result_slot_reg),
     .result_pass(result_pass_reg),
     .result_bypass(result_bypass_reg),
     .lane_result_valid(lane_result_valid),
@@ -246,6 +344,7 @@ bind tsr_engine tsr_engine_sva u_engine_sva (
     .lane_result_metric(lane_result_metric),
     .lane_result_cnt(lane_result_cnt),
     .lane_result_deg(lane_result_deg),
+    .lane_result_val(lane_result_val),
     .sel_valid(sel_valid),
     .sel_best_ok(sel_best_ok),
     .sel_best_index(sel_best_index),
