@@ -1,0 +1,188 @@
+// Formal harness of the input unit: the pair of a beat in two banks, every element written once
+`include "tsr_defs.vh"
+
+// We follow the element (row, col) that the next sample write must carry and check each write
+// against the frame store's bank map. A frame opens on an accepted beat with tuser outside a
+// frame and ends with load_done.
+module tsr_fv_input (
+    input clk,
+    input [63:0] s_axis_tdata,
+    input s_axis_tvalid,
+    input s_axis_tlast,
+    input s_axis_tuser,
+    input job_valid,
+    input [5:0] job_n,
+    input job_marked,
+    input fill_free,
+    input fill_half
+);
+
+  localparam ADDR_W = `TSR_ADDR_W;
+
+  reg rst_n = 1'b0;
+  always @(posedge clk) rst_n <= 1'b1;
+
+  wire s_axis_tready;
+  wire load_done;
+  wire load_len_err;
+  wire load_dropped;
+  wire load_half;
+  wire [1:0] smp_wr_en;
+  wire smp_wr_half;
+  wire [3:0] smp_wr_bank;
+  wire [2*ADDR_W-1:0] smp_wr_addr;
+  wire [2*`TSR_SMP_SYM_W-1:0] smp_wr_data;
+  wire len_err_event;
+
+  tsr_input dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tuser(s_axis_tuser),
+      .job_valid(job_valid),
+      .job_n(job_n),
+      .job_marked(job_marked),
+      .load_done(load_done),
+      .load_len_err(load_len_err),
+      .load_dropped(load_dropped),
+      .load_half(load_half),
+      .fill_free(fill_free),
+      .fill_half(fill_half),
+      .smp_wr_en(smp_wr_en),
+      .smp_wr_half(smp_wr_half),
+      .smp_wr_bank(smp_wr_bank),
+      .smp_wr_addr(smp_wr_addr),
+      .smp_wr_data(smp_wr_data),
+      .len_err_event(len_err_event)
+  );
+
+  // The job at the load side of the queue stays until its frame is consumed, and it can only
+  // become marked. The fill half moves only after a load.
+  reg job_valid_reg;
+  reg [5:0] job_n_reg;
+  reg job_marked_reg;
+  reg fill_half_reg;
+  reg load_done_reg;
+
+  always @(posedge clk) begin
+    job_valid_reg <= rst_n && job_valid && !load_done;
+    job_n_reg <= job_n;
+    job_marked_reg <= job_marked;
+    fill_half_reg <= fill_half;
+    load_done_reg <= rst_n && load_done;
+  end
+
+  always @(*) begin
+    if (job_valid) assume (job_n >= `TSR_NMIN && job_n <= `TSR_NMAX);
+    if (job_valid_reg) assume (job_valid && job_n == job_n_reg && (job_marked || !job_marked_reg));
+    if (rst_n && !load_done_reg) assume (fill_half == fill_half_reg);
+  end
+
+  // Frame in progress and the next element to write
+  reg frame_reg;
+  reg dropped_reg;
+  reg [5:0] n_reg;
+  reg [5:0] row_reg;
+  reg [5:0] col_reg;
+
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire opening = !frame_reg && accept && s_axis_tuser;
+  wire in_frame = frame_reg || opening;
+  wire dropped = opening ? job_marked : dropped_reg;
+  wire [5:0] n = opening ? job_n : n_reg;
+
+  wire [5:0] row1 = (col_reg == n - 6'd1) ? row_reg + 6'd1 : row_reg;
+  wire [5:0] col1 = (col_reg == n - 6'd1) ? 6'd0 : col_reg + 6'd1;
+  wire [5:0] row2 = (col1 == n - 6'd1) ? row1 + 6'd1 : row1;
+  wire [5:0] col2 = (col1 == n - 6'd1) ? 6'd0 : col1 + 6'd1;
+
+  wire [5:0] row_after = smp_wr_en[1] ? row2 : smp_wr_en[0] ? row1 : row_reg;
+  wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : col_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || load_done) begin
+      frame_reg <= 1'b0;
+      row_reg <= 6'd0;
+      col_reg <= 6'd0;
+    end else begin
+      frame_reg <= in_frame;
+      row_reg <= row_after;
+      col_reg <= col_after;
+    end
+    if (opening) begin
+      dropped_reg <= job_marked;
+      n_reg <= job_n;
+    end
+  end
+
+  // Half of the frame's first write
+  reg half_set_reg;
+  reg half_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || load_done) half_set_reg <= 1'b0;
+    else if (smp_wr_en[0]) half_set_reg <= 1'b1;
+    if (smp_wr_en[0] && !half_set_reg) half_reg <= smp_wr_half;
+  end
+
+  wire [1:0] bank0 = row_reg[1:0] + col_reg[1:0];
+  wire [1:0] bank1 = row1[1:0] + col1[1:0];
+  wire [ADDR_W-1:0] addr0 = row_reg * 16 + col_reg / 4;
+  wire [ADDR_W-1:0] addr1 = row1 * 16 + col1 / 4;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      a_pair_banks_differ : assert (smp_wr_en != 2'b11 || smp_wr_bank[1:0] != smp_wr_bank[3:2]);
+      a_second_write_pairs : assert (!smp_wr_en[1] || smp_wr_en[0]);
+      a_write_in_frame : assert (smp_wr_en == 2'b00 || (in_frame && !dropped));
+      a_write_first : assert (!smp_wr_en[0] || (smp_wr_bank[1:0] == bank0 && smp_wr_addr[ADDR_W-1:0] == addr0));
+      a_write_second : assert (!smp_wr_en[1] ||
+          (smp_wr_bank[3:2] == bank1 && smp_wr_addr[2*ADDR_W-1:ADDR_W] == addr1));
+      a_write_inside : assert (!smp_wr_en[0] || row_reg < n);
+      a_write_half : assert (!smp_wr_en[0] || !half_set_reg || smp_wr_half == half_reg);
+      a_frame_complete : assert (!load_done || dropped || (row_after == n && col_after == 6'd0));
+      a_dropped_empty : assert (!load_done || !dropped || (row_after == 6'd0 && col_after == 6'd0));
+      a_done_in_frame : assert (!load_done || in_frame);
+      a_done_flag : assert (!load_done || load_dropped == dropped);
+    end
+  end
+
+  // Reachability: a pair across a row end, a zero fill after an early tlast, a dropped frame
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_row_change : cover (smp_wr_en == 2'b11 && row1 != row_reg && n[0]);
+      c_fill : cover (dut.state_reg == 2'd2 && smp_wr_en == 2'b11);
+      c_dropped : cover (load_done && load_dropped);
+    end
+  end
+
+  // Lemmas that make the proof inductive
+  always @(posedge clk) begin
+    if (rst_n) begin
+      l_state : assert (frame_reg == (dut.state_reg != 2'd0));
+      l_position : assert ((frame_reg && dropped_reg) || (dut.state_reg == 2'd3) ||
+          (dut.row_reg == row_reg && dut.col_reg == col_reg));
+      l_skip : assert (dut.state_reg != 2'd3 || dropped_reg || (row_reg == n_reg && col_reg == 6'd0));
+      l_size : assert (!frame_reg || (dut.n_last_reg == n_reg - 6'd1 && n_reg >= `TSR_NMIN &&
+          n_reg <= `TSR_NMAX));
+      l_inside : assert (!frame_reg || ((dut.state_reg == 2'd3) ? (dut.row_reg == n_reg && dut.col_reg <= 6'd1) :
+          (dut.row_reg < n_reg)));
+      l_even : assert (!frame_reg || (dut.state_reg == 2'd3) ||
+          ((dut.row_reg[0] & n_reg[0]) ^ dut.col_reg[0]) == 1'b0);
+      l_col : assert (!frame_reg || col_reg < n_reg);
+      l_drop : assert (!frame_reg || dut.drop_reg == dropped_reg);
+      l_drop_position : assert (!frame_reg || !dropped_reg || (row_reg == 6'd0 && col_reg == 6'd0));
+      l_drop_inside : assert (!frame_reg || !dropped_reg || dut.row_reg <= n_reg);
+      l_ready : assert (dut.state_reg != 2'd0 || !dut.tready_reg ||
+          (job_valid_reg && dut.n_last_reg == job_n_reg - 6'd1 && job_n_reg >= `TSR_NMIN && job_n_reg <= `TSR_NMAX));
+      l_fill : assert (dut.state_reg != 2'd2 || !dut.tready_reg);
+      l_idle : assert (frame_reg || (row_reg == 6'd0 && col_reg == 6'd0));
+      l_half : assert (!frame_reg || !half_set_reg || dut.half_reg == half_reg);
+      l_half_set : assert (half_set_reg == (frame_reg && (row_reg != 6'd0 || col_reg != 6'd0)));
+    end
+  end
+
+endmodule
