@@ -18,7 +18,7 @@ sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files}
 
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: accuracy mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
+.PHONY: formal accuracy mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
 
 all: ci
 
@@ -63,6 +63,10 @@ test-top-verilator:
 # Deliberate one-line faults on copies of the design, each against its named test
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+
+# Formal proofs at small sizes
+formal:
+	$(PYTHON) dv/formal/run_formal.py
 
 # Synthesis read of the whole design
 elab:
