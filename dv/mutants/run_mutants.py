@@ -18,6 +18,7 @@ BUILD = ROOT / "build" / "mutants"
 TABLE_DIRECTIVE = ".. list-table:: Mutants"
 COLUMNS = ["id", "file", "line", "old text", "new text", "test", "waiver"]
 MAX_WAIVERS = 2
+MOVE_LIMIT = 30
 TIMEOUT_S = 900
 
 
@@ -122,11 +123,13 @@ def make_copy(row, folder):
     lines = target.read_text().split("\n")
     number = row["line"]
     if number > len(lines) or lines[number - 1].strip() != row["old text"]:
-        # Edits above the line move it: follow the text while it stays unique
+        # Edits above the line move it: follow the text to the nearest line that reads it
         places = [k + 1 for k, text in enumerate(lines) if text.strip() == row["old text"]]
-        if len(places) != 1:
+        places.sort(key=lambda place: abs(place - number))
+        near = [place for place in places if abs(place - number) <= MOVE_LIMIT]
+        if not near or (len(near) > 1 and abs(near[0] - number) == abs(near[1] - number)):
             raise LineGone(f"{row['file']}:{number} no longer reads the old text")
-        number = places[0]
+        number = near[0]
     current = lines[number - 1]
     indent = current[:len(current) - len(current.lstrip())]
     lines[number - 1] = indent + row["new text"]
