@@ -22,7 +22,7 @@ SYNTH_DIR := $(BUILD)/synth
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab formal mutants
 
 # Lint: every shipped build through Verilator -Wall and slang
 lint: lint-verilator lint-slang

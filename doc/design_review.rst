@@ -26,7 +26,7 @@ The plan of the block was reviewed before design work by reviewers who had no pa
      - An abort resolved against "the oldest job not finished decoding" lands twice on a draining job, marks a queue entry freed in the same cycle, or aborts a frame that is also output.
      - medium
      - The abort is a registered request resolved in the scheduler against the oldest job neither finished nor marked. The mark moves with the job, and a decode start or end in the same cycle takes effect first.
-     - Scheduler unit testbench (aborts a few cycles apart, in the cycle of decode start and of decode end, with nothing to mark). Top-level cases p3_abort_twice, p3_abort_decode and p3_abort_load.
+     - Scheduler unit testbench (aborts a few cycles apart, in the cycle of decode start and of decode end, with nothing to mark). Top-level cases p3_abort_twice, abort_at_decode_start, abort_at_decode_end, abort_states and abort_no_job, with a job tracker that resolves every abort by the specification. Formal proof of dispatch once and the barrier.
    * - DR-4
      - Three word-buffer slots hold four live words at n = 63 and II = 63. A soft output that read in degree order would read symbols 0 to 8 after the next word overwrote them.
      - medium
@@ -36,14 +36,14 @@ The plan of the block was reviewed before design work by reviewers who had no pa
      - The plan added a skid and a stall for two input symbols of a beat in one bank, a case that never occurs: for even n a beat never straddles a row, and for odd n the straddling pair's banks differ by n-2, which is odd.
      - medium
      - Skid and stall removed.
-     - Input checker that the two writes of a beat use different banks, in every test. Store unit testbench over every n mod 4 and several odd n.
+     - Input checker that the two writes of a beat use different banks, in every test, and its formal proof. Store unit testbench over every n mod 4 and several odd n.
    * - DR-6
      - After the block alone is reset in the middle of a page, the detector sends the rest of the old page. Without a frame start mark the input takes that tail as the next job's frame, and every later page leaves one tag off.
      - high
      - The input stream carries a start-of-frame mark in s_axis_tuser. With no frame open, the input discards beats until one carries the mark ("Interface specification", reset and input stream).
-     - Top-level case p3_junk_before_tuser (beats without the mark ahead of a frame) and the reset cases of the top-level suite.
+     - Top-level case reset_dr_tags (the block alone reset after beat 1,000 of a 63 x 63 page, the detector finishing the old page before A's and B's), p3_junk_before_tuser, and reset_loading, reset_decoding and reset_outputting.
    * - DR-7
      - A job aborted before its decode starts never reaches decode end, where frame records are written, so it posts no status, and taken literally it blocks the queue head.
      - medium
      - Every accepted job posts exactly one status in submission order. When its turn comes, the scheduler retires a marked job whose frame was dropped or loaded through a frame record with ABORTED set and HI_USED = 0.
-     - Top-level case p3_abort_load and the scheduler unit testbench (aborts before and during loading).
+     - Top-level cases abort_states (aborts of waiting, loading and loaded jobs) and p3_abort_load, and the scheduler unit testbench.
