@@ -18,11 +18,11 @@ sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files}
 
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: formal accuracy mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
+.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
 
 all: ci
 
-ci: lint test elab formal mutants
+ci: lint test elab formal mutants coverage
 
 # Lint: every shipped build through Verilator -Wall and slang
 lint: lint-verilator lint-slang
@@ -63,6 +63,10 @@ test-top-verilator:
 # Deliberate one-line faults on copies of the design, each against its named test
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+
+# Line and branch coverage and the test plan's cover points, in Verilator
+coverage:
+	$(PYTHON) dv/cover/run_coverage.py --jobs $(JOBS)
 
 # Formal proofs at small sizes
 formal:

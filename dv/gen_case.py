@@ -57,8 +57,8 @@ import sys
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-# The script's own folder holds tool folders (coverage, for one) that would
-# hide installed packages of the same name, so only the model folder is added.
+# Folders beside this script could hide installed packages of the same name,
+# so only the model folder goes on the path.
 sys.path = [path for path in sys.path if os.path.abspath(path or ".") != HERE]
 sys.path.insert(0, os.path.join(HERE, "model"))
 

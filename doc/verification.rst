@@ -1,0 +1,158 @@
+Verification plan
+=================
+
+Tsurugi-TPC is checked at five levels: the reference model's own tests, unit testbenches of each block, top-level cases of the whole decoder, formal proofs of the store and scheduler, and deliberate faults (mutants) that the tests must catch. Line, branch and cover-point coverage is measured over the unit testbenches and the top-level cases together. Bound SystemVerilog checkers (rtl/sva) run in every unit and top-level simulation and fail the test on any violation.
+
+Expected values never come from the RTL. Decoding results come from the bit-exact model of the chapter "Decoding algorithm", which is itself checked against galois and against a floating-point Chase-Pyndiah decoder. Register, stream and job behaviour comes from the chapter "Interface specification", coded by hand in the testbenches.
+
+Test levels
+-----------
+
+=====================  ==============================================  ===================================================
+level                  what it checks                                  expected values
+=====================  ==============================================  ===================================================
+model tests            GF tables, encoder, syndromes, Chase decoding,  galois, the floating-point decoder, hand-worked
+                       tie rules, saturation, bypass, mode encoding,   values of the algorithm chapter
+                       stream packing, frame decoding
+unit testbenches       each block at its own ports, at full rate,      the model (front end, engine), galois (lane,
+                       with random and directed stimulus               cross syndromes), behavioural models of the
+                                                                       neighbours (host, store, scheduler)
+top-level cases        whole frames through APB and both streams,      the model: every output beat, every status word
+                       aborts, resets, errors and backpressure         and every extrinsic write of every engine
+formal proofs          bank conflicts, dispatch and input banking      properties of the checkers
+mutants                that a named test fails on each planted fault   the tests above
+coverage               lines, branches and the cover points below      the targets of the requirements
+=====================  ==============================================  ===================================================
+
+The model tests run with ``make test-model``, the unit testbenches with ``make test-units`` and the top-level cases with ``make test-top`` in the simulator and ``make test-top-verilator`` in Verilator. Each test prints one verdict line, and a missing verdict, a crash or a time-out fails it.
+
+Unit testbenches
+----------------
+
+==========  ========================================  ================================================================
+test        blocks                                    checks
+==========  ========================================  ================================================================
+host        registers, job queue, status queue        every register and field, refused submits, abort pulses, status
+                                                      pops and pushes in one cycle, interrupt causes, against a model
+                                                      of the interface chapter
+store       input, frame store, output                frame loads for every n mod 4 and several odd n, early and late
+                                                      tlast, dropped frames, skewed bank reads and write-back, output
+                                                      beats and status beat, backpressure
+front       front end, word buffer, pattern syndromes syndromes, least reliable bits, bypass flag and lane loads
+                                                      against model vectors
+lane        algebraic lane                            locator, validity, corrections and metric against galois, with
+                                                      the directed vectors of lane_directed.txt
+engine      whole engine (p = 3, 4, 5)                every extrinsic and decision write of each word against the
+                                                      model, at full rate, including competitor, tie, low-SNR and
+                                                      saturation-edge words
+sched       scheduler                                 dispatch order, barriers, early stop, cap, records and aborts
+                                                      at every point of a frame, with behavioural neighbours
+xsyn        cross-syndrome accumulator                syndromes and the zero flag against direct computation
+==========  ========================================  ================================================================
+
+Top-level cases
+---------------
+
+A case is a JSON file in dv/tests/cases that names the jobs, their modes and frames, the stream stalls and any aborts, resets or extra register accesses. dv/gen_case.py turns it into the host script, the input beats and the expected output, status words and extrinsic dumps, all from the model. The testbench tb_top drives the block through a host model on APB, a detector model on the input stream and a page buffer model with random and long stalls on the output. The scoreboard compares every output beat and status word, and a monitor compares every extrinsic write of every engine with the model's value for that half-iteration.
+
+The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, aborts in each job state and at decode start and end, and resets while loading, decoding and outputting.
+
+Formal proofs
+-------------
+
+The proofs, their assumptions and depths are listed in "Formal proofs" (dv/formal).
+
+Mutants
+-------
+
+The planted faults and the test that catches each are listed in "Mutants" (dv/mutants).
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and tb_top with Verilator line and user coverage, runs the unit tests with every seed and every top-level case, merges the results and checks them. It needs about ten minutes on eight cores, most of it in the tb_top build. The tests and seeds are those of ``make test``, run in Verilator, and a run that fails there also fails the coverage check.
+
+Only the design is counted: rtl/*.v and the functions of rtl/tsr_gf.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
+
+An exclusion names a file, a line or range and the reason, one per line in dv/cover/exclusions.txt. It is only for logic that cannot be reached by design, and an exclusion that matches no coverage point fails the check.
+
+Results
+~~~~~~~
+
+The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the two exclusions listed after the table applied. All top-level cases passed. Four unit runs fail in Verilator while they pass in the simulator (sched with seeds 1 and 2, xsyn, engine at p = 4), so their coverage is missing from the figures and the coverage check fails until they pass. Their blocks are reached by the top-level cases.
+
+==================  ===============  ===============
+file                lines            branches
+==================  ===============  ===============
+tsr_apb_regs.v      81/81            67/67
+tsr_cand_select.v   65/65            20/20
+tsr_engine.v        120/120          54/54
+tsr_frame_store.v   140/140          55/55
+tsr_front_end.v     71/71            32/32
+tsr_gf.vh           24/24            6/6
+tsr_input.v         69/74            37/39
+tsr_job_queue.v     31/31            14/14
+tsr_lane_sweep.v    130/130          60/60
+tsr_locator.v       63/63            22/22
+tsr_lrb_sorter.v    62/62            28/28
+tsr_output.v        83/83            50/50
+tsr_pattern_syn.v   128/129          84/85
+tsr_ram_1r1w.v      3/3              2/2
+tsr_ram_1rw.v       6/6              4/4
+tsr_scheduler.v     155/155          64/64
+tsr_soft_out.v      187/187          55/55
+tsr_status_fifo.v   14/14            8/8
+tsr_word_buf.v      22/22            16/16
+tsr_xsyn_acc.v      76/76            22/22
+total               1530/1536 99.6%  700/703 99.6%
+==================  ===============  ===============
+
+Two pieces of logic are still not reached. The input's path for a frame whose first beat also carries tlast (tsr_input.v, lines 119 to 123) needs a one-beat frame, for a live job and for an aborted one. The exponent 63 of the pattern syndromes' power table (tsr_pattern_syn.v, line 112) needs a least reliable bit whose exponent b + i m folds to exactly 63, for example bit 1 of symbol 0 at n = 63 and i = 1.
+
+=================  ========  ============================================================
+file               lines     reason
+=================  ========  ============================================================
+rtl/tsr_gf.vh      30-45     gf_inv is called by no RTL module, so it builds no logic
+rtl/tsr_gf.vh      65-76     gf_exp_mul is called only by the lane checker
+=================  ========  ============================================================
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA cover properties in dv/cover/tsr_cover.sv, bound into tsr_top. Points inside an engine watch engine 0, which takes the first word of every group.
+
+========================================  =================================================================  ======================================================
+point                                     event                                                              hit by
+========================================  =================================================================  ======================================================
+n_mod4_0 .. n_mod4_3                      a frame starts with n mod 4 = 0, 1, 2, 3                           p3_n32_r3_smoke, p3_n33_r3_cap1, reg_c, p3_n35_r5_cap8
+n_odd, n_min, n_max                       odd n, n = 32, n = 63                                              p3_n33_r3_cap1, p3_n32_r3_smoke, p3_n63_r5
+r_3, r_5, r_7                             each r                                                             p3_n32_r3_smoke, p3_n63_r5, p3_n63_r7_cap8
+p_3, p_4, p_5                             each p                                                             p3_n63_r5, p4_n63_r7, p5_n63_r5
+early_stop_taken                          a frame converges and stops before its cap                         alg_bypass_threshold, alg_no_competitor
+cap_reached                               a frame ends at its cap                                            p3_n35_r5_cap8
+cap_reached_unconverged                   a frame ends at its cap without converging                         alg_all_fail_r3p3
+cap_one, cap_sixteen                      caps of 1 and 16                                                   p3_n33_r3_cap1, p3_n32_r7_cap16
+bypassed_word                             a word takes the reliable-word bypass                              p3_bypass, alg_bypass_threshold
+all_patterns_failed                       an engine reports a word with no valid pattern                     alg_all_fail_r3p3
+failed_word_reported                      a status word with FAILED above zero                               alg_all_fail_r3p3
+competitor_found                          a bit's reliability comes from a competitor                        alg_lrb_shared_symbol
+beta_used                                 a bit of a decoded word has no competitor and takes beta           alg_no_competitor
+w_saturated_high, w_saturated_low         W clamped at 31 and at -31                                         alg_saturation
+abort_waiting_job                         an abort marks a job whose frame has not opened                    abort_states, p3_abort_twice
+abort_loading_job                         an abort marks the job being loaded                                p3_abort_load
+abort_loaded_job                          an abort marks a loaded job waiting to decode                      abort_states
+abort_in_run, abort_in_settle             an abort of the decoding frame during dispatch and at the barrier  p3_abort_decode, abort_at_decode_end
+abort_with_start                          an abort meets a decode start                                      abort_at_decode_start
+abort_with_end                            an abort meets a decode end                                        abort_at_decode_end
+abort_no_job                              an abort with no job to mark                                       abort_no_job
+status_fifo_full, status_beat_held        the status queue is full, and a status beat waits for it           p3_status_queue_full, host_status_full
+submit_refused_full, submit_refused_mode  a submit refused for a full queue and for an illegal mode          host_submit_full, p3_registers
+tlast_early, tlast_late                   a frame ends early and late                                        p3_tlast_early_late, err_tlast
+load_decode_output_overlap                a frame loads while one decodes and one is sent                    p3_back_to_back_dr2
+output_stall_long                         m_axis_tready low for more than 1,000 cycles with a beat waiting   host_status_full, abort_states
+reset_while_loading                       reset with a frame open on the input                               reset_loading
+reset_while_decoding                      reset with a frame decoding                                        reset_decoding
+reset_while_outputting                    reset with a frame being sent                                      reset_outputting
+========================================  =================================================================  ======================================================
+
+Every point was hit in the run above. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.

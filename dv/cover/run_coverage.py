@@ -1,0 +1,373 @@
+#!/usr/bin/env python3
+"""Runs the unit testbenches and top-level cases with Verilator coverage and checks the figures."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import threading
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+import run_tests  # noqa: E402
+import run_units  # noqa: E402
+
+BUILD = ROOT / "build" / "coverage"
+COVER_SOURCE = "dv/cover/tsr_cover.sv"
+EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+TIMEOUT_S = 1800
+BUILD_TIMEOUT_S = 3600
+
+VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+             "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+
+# Decision arms of Verilator's line coverage, counted as branches
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+# Builds
+
+def build_binary(name, filelists, top, extra, jobs, binary_name=None):
+    """One Verilator build into build/coverage/build_<name>; returns (binary, error or None)."""
+    folder = BUILD / f"build_{name}"
+    folder.mkdir(parents=True, exist_ok=True)
+    binary = folder / (binary_name or f"V{top}")
+    command = VERILATOR + ["-j", str(jobs), "--top-module", top, "-Mdir", str(folder / "obj"),
+                           "-o", str(binary)] + extra
+    for filelist in filelists:
+        command += ["-f", filelist]
+    log = folder / "build.log"
+    with open(log, "w") as handle:
+        try:
+            code = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=BUILD_TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            return binary, f"build time-out, {log.relative_to(ROOT)}"
+    if code != 0 or not binary.exists():
+        return binary, f"build failed, {log.relative_to(ROOT)}"
+    return binary, None
+
+
+def top_binary_dir():
+    return BUILD / "build_tb_top"
+
+
+def build_top(engines, jobs):
+    """tb_top with the cover points bound in, named the way run_tests expects its binaries."""
+    _, error = build_binary("tb_top", run_tests.FILE_LISTS, run_tests.TOP,
+                            [f"-GENGINES={engines}", COVER_SOURCE], jobs,
+                            f"V{run_tests.TOP}_{engines}")
+    return error
+
+
+# Runs
+
+def run_unit(unit, seed, build_future, gate):
+    name, _, _, top, _, _ = unit
+    label = f"{name}_s{seed}"
+    binary, error = build_future.result()
+    if error:
+        return label, False, error
+    dat = BUILD / label / "coverage.dat"
+    if dat.exists():
+        dat.unlink()
+    template = (f"{binary} {{args}} +verilator+seed+{{seed}} +verilator+rand+reset+2 "
+                f"+verilator+coverage+file+{dat}")
+    with gate:
+        label, ok, reason = run_units.run_one(unit, seed, template, "-f", BUILD, None, TIMEOUT_S)
+    if ok and not dat.exists():
+        return label, False, "no coverage written"
+    return label, ok, reason
+
+
+def run_case(name, case, build_future, gate):
+    error = build_future.result()
+    if error:
+        return name, False, error
+    dat = BUILD / name / "coverage.dat"
+    if dat.exists():
+        dat.unlink()
+    args = argparse.Namespace(verilator=True, timeout=TIMEOUT_S, sim_template=None, sim_cmd=None,
+                              filelist_opt="-f")
+    with gate:
+        ok, reason, _ = run_tests.run_case(args, name, case)
+    if ok and not dat.exists():
+        return name, False, "no coverage written"
+    return name, ok, reason
+
+
+def simulator_command_with_coverage(args, case, out_dir):
+    """run_tests' own command with the coverage file of the case added."""
+    command = ORIGINAL_SIMULATOR_COMMAND(args, case, out_dir)
+    return command + [f"+verilator+coverage+file+{os.path.join(out_dir, 'coverage.dat')}"]
+
+
+ORIGINAL_SIMULATOR_COMMAND = run_tests.simulator_command
+
+
+# Coverage database
+
+def read_points(path):
+    """Yields (fields, count) for every point of a Verilator coverage file."""
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if not line.startswith("C '"):
+                continue
+            end = line.rindex("'")
+            fields = {}
+            for part in line[3:end].split("\001")[1:]:
+                key, _, value = part.partition("\002")
+                fields[key] = value
+            yield fields, int(line[end + 1:])
+
+
+def span_lines(fields):
+    text = fields.get("S")
+    if not text:
+        return [int(fields["l"])]
+    lines = []
+    for piece in text.split(","):
+        low, _, high = piece.partition("-")
+        lines.extend(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def is_design_point(fields):
+    path = fields.get("f", "")
+    if not re.fullmatch(r"rtl/[^/]+\.(v|vh)", path):
+        return False
+    # Functions of an RTL header called from a checker are not design logic
+    return not any(part.endswith("_sva") or part.startswith("u_cover")
+                   for part in fields.get("h", "").split("."))
+
+
+def load_exclusions():
+    """Rows of 'file line-or-range reason'; returns a list or raises ValueError."""
+    rows = []
+    if not EXCLUSIONS.exists():
+        return rows
+    for number, text in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        words = text.split(None, 2)
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", words[1]) if len(words) > 1 else None
+        if len(words) < 3 or not match:
+            raise ValueError(f"exclusions line {number}: give a file, a line or range and a reason")
+        if not (ROOT / words[0]).is_file():
+            raise ValueError(f"exclusions line {number}: no file {words[0]}")
+        low = int(match.group(1))
+        high = int(match.group(2) or low)
+        rows.append({"file": words[0], "low": low, "high": high, "reason": words[2], "used": False})
+    return rows
+
+
+def excluded(rows, path, line):
+    for row in rows:
+        if row["file"] == path and row["low"] <= line <= row["high"]:
+            row["used"] = True
+            return True
+    return False
+
+
+def design_coverage(merged, rows):
+    """Per file: line hits and branch hits, both as {key: count}, after exclusions."""
+    files = {}
+    for fields, count in read_points(merged):
+        if not is_design_point(fields):
+            continue
+        path = fields["f"]
+        lines, branches = files.setdefault(path, ({}, {}))
+        for line in span_lines(fields):
+            if not excluded(rows, path, line):
+                lines[line] = max(lines.get(line, 0), count)
+        if fields.get("o") in BRANCH_KINDS and not excluded(rows, path, int(fields["l"])):
+            key = (int(fields["l"]), int(fields.get("n", 0)), fields["o"])
+            branches[key] = max(branches.get(key, 0), count)
+    return files
+
+
+def cover_names():
+    text = (ROOT / COVER_SOURCE).read_text()
+    return re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M)
+
+
+def cover_hits(path):
+    """Cover point counts of one coverage file, by label."""
+    hits = {}
+    for fields, count in read_points(path):
+        if fields.get("f") != COVER_SOURCE or fields.get("t") not in ("user", None):
+            continue
+        label = fields.get("o", "").split(".")[-1]
+        if label.startswith("cover property "):
+            label = label[len("cover property "):]
+        hits[label] = hits.get(label, 0) + count
+    return hits
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--smoke", action="store_true",
+                        help="first seed of each unit and the smoke cases only")
+    args = parser.parse_args()
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    try:
+        rows = load_exclusions()
+    except ValueError as error:
+        print(error)
+        print("coverage: 0 passed, 1 failed")
+        return 1
+
+    # Cases come from run_tests, written into build/coverage/<case> and run on this build's tb_top
+    run_tests.TESTS_DIR = os.path.relpath(BUILD, ROOT)
+    run_tests.VERILATOR_DIR = os.path.relpath(top_binary_dir(), ROOT)
+    run_tests.simulator_command = simulator_command_with_coverage
+    cases = run_tests.load_cases([], args.smoke)
+    engine_counts = sorted({case.get("engines", run_tests.DEFAULT_ENGINES) for case in cases.values()})
+    if len(engine_counts) != 1:
+        print(f"cases need {len(engine_counts)} engine counts, one tb_top build is supported")
+        print("coverage: 0 passed, 1 failed")
+        return 1
+
+    units = {}
+    for unit in run_units.UNITS:
+        units.setdefault(unit[3], unit)
+
+    known = set(run_units.known_failures()) | set(run_tests.load_known_failures())
+    gate = threading.BoundedSemaphore(args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(len(units) + 1) as builder, \
+            concurrent.futures.ThreadPoolExecutor(args.jobs) as runner:
+        top_build = builder.submit(build_top, engine_counts[0], args.jobs)
+        unit_builds = {top: builder.submit(build_binary, top, unit[2], top, [], 2)
+                       for top, unit in units.items()}
+        runs = []
+        for unit in run_units.UNITS:
+            for seed in unit[4][:1] if args.smoke else unit[4]:
+                runs.append(runner.submit(run_unit, unit, seed, unit_builds[unit[3]], gate))
+        for name, case in cases.items():
+            runs.append(runner.submit(run_case, name, case, top_build, gate))
+
+        results = []
+        for future in concurrent.futures.as_completed(runs):
+            label, ok, reason = future.result()
+            results.append((label, ok, reason))
+            print(f"{'PASS' if ok else 'FAIL'} {label}{'' if ok else ': ' + reason}", flush=True)
+
+    passed = failed = 0
+    for label, ok, reason in sorted(results):
+        if ok:
+            passed += 1
+        elif label in known or label.rsplit("_s", 1)[0] in known:
+            print(f"known failure: {label}: {reason}")
+        else:
+            failed += 1
+
+    # Merge, annotate and write the info file
+    dats = sorted(str(path) for path in BUILD.glob("*/coverage.dat"))
+    labels = {label for label, _, _ in results}
+    dats = [path for path in dats if pathlib.Path(path).parent.name in labels]
+    merged = BUILD / "merged.dat"
+    if not dats:
+        print("no coverage file was written")
+        print(f"coverage: {passed} passed, {failed + 1} failed")
+        return 1
+    commands = [
+        ["verilator_coverage", "--write", str(merged)] + dats,
+        ["verilator_coverage", "--write-info", str(BUILD / "coverage.info"), str(merged)],
+        ["verilator_coverage", "--annotate", str(BUILD / "annotated"), "--annotate-min", "1", str(merged)],
+    ]
+    for command in commands:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        if result.returncode != 0:
+            print(f"{command[0]} failed: {result.stderr.strip()}")
+            print(f"coverage: {passed} passed, {failed + 1} failed")
+            return 1
+
+    # Line and branch table
+    files = design_coverage(merged, rows)
+    print()
+    print(f"{'unit':<22}{'lines':>16}{'':>9}{'branches':>16}")
+    line_hit = line_total = branch_hit = branch_total = 0
+    uncovered = []
+    for path in sorted(files):
+        lines, branches = files[path]
+        hit_l = sum(1 for count in lines.values() if count)
+        hit_b = sum(1 for count in branches.values() if count)
+        line_hit += hit_l
+        line_total += len(lines)
+        branch_hit += hit_b
+        branch_total += len(branches)
+        unit = pathlib.Path(path).name
+        print(f"{unit:<22}{hit_l:>7}/{len(lines):<6}{percent(hit_l, len(lines)):6.1f}%"
+              f"{hit_b:>10}/{len(branches):<6}{percent(hit_b, len(branches)):6.1f}%")
+        missed_lines = sorted(line for line, count in lines.items() if not count)
+        missed_branches = sorted(key for key, count in branches.items() if not count)
+        if missed_lines or missed_branches:
+            uncovered.append(f"{path}")
+            uncovered.append("  lines: " + " ".join(str(line) for line in missed_lines))
+            uncovered.append("  branches: " + " ".join(f"{line}:{kind}" for line, _, kind in missed_branches))
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+    print(f"{'total':<22}{line_hit:>7}/{line_total:<6}{line_percent:6.1f}%"
+          f"{branch_hit:>10}/{branch_total:<6}{branch_percent:6.1f}%")
+    (BUILD / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
+    print(f"uncovered lines and branches: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
+
+    for row in rows:
+        if not row["used"]:
+            print(f"exclusion matches no coverage point: {row['file']} {row['low']}-{row['high']}")
+            failed += 1
+    if rows:
+        print(f"{len(rows)} exclusions applied from {EXCLUSIONS.relative_to(ROOT)}")
+
+    for ok, name, value, target in ((line_percent >= LINE_TARGET, "lines", line_percent, LINE_TARGET),
+                                    (branch_percent >= BRANCH_TARGET, "branches", branch_percent,
+                                     BRANCH_TARGET)):
+        print(f"{'PASS' if ok else 'FAIL'} {name} {value:.1f}% (target {target:.0f}%)")
+        passed += ok
+        failed += not ok
+
+    # Cover points, with the runs that hit each
+    print()
+    names = cover_names()
+    total_hits = cover_hits(merged)
+    hit_by = {name: [] for name in names}
+    for path in dats:
+        for name, count in cover_hits(path).items():
+            if count and name in hit_by:
+                hit_by[name].append(pathlib.Path(path).parent.name)
+    for name in names:
+        count = total_hits.get(name)
+        if count is None:
+            print(f"FAIL cover {name}: not in the coverage database")
+            failed += 1
+        elif count == 0:
+            print(f"FAIL cover {name}: never hit")
+            failed += 1
+        else:
+            runs_text = ", ".join(sorted(hit_by[name])[:4]) + (" ..." if len(hit_by[name]) > 4 else "")
+            print(f"PASS cover {name}: {count} ({runs_text})")
+            passed += 1
+    unknown = sorted(set(total_hits) - set(names))
+    if unknown:
+        print(f"cover points not recognised in {COVER_SOURCE}: {' '.join(unknown)}")
+        failed += 1
+
+    print(f"coverage: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
