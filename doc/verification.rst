@@ -60,12 +60,12 @@ The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16
 Formal proofs
 -------------
 
-The proofs, their assumptions and depths are listed in "Formal proofs" (dv/formal).
+``make formal`` runs four SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), and the status FIFO against an ideal queue (PDR). The set takes under a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
 
 Mutants
 -------
 
-The planted faults and the test that catches each are listed in "Mutants" (dv/mutants).
+``make mutants`` applies each row of "Mutants" (dv/mutants), 30 deliberate one-line faults drawn once with shuf, half in control logic, to a copy of the design and runs the row's unit test against it. In the last run 28 were killed and 2 are waived as equivalent at the ports, each with its reason in the table. One fault first survived: it inflated the metric of candidates that flip a bit the decoder corrects back, which are always duplicates of a codeword reached by a lower pattern index, so no output changed. The engine checker now compares the metric of every valid lane result with the specification, and that kills it.
 
 Coverage
 --------
