@@ -187,11 +187,13 @@ module tsr_status_fifo_sva (
     input clk,
     input rst_n,
 
-    input       push,
-    input       full,
-    input       pop,
-    input       empty,
-    input [3:0] level
+    input        push,
+    input [31:0] push_data,
+    input        full,
+    input        pop,
+    input        empty,
+    input [31:0] head,
+    input [ 3:0] level
 );
 
   localparam [3:0] DEPTH = `TSR_STATUS_DEPTH;
@@ -229,6 +231,43 @@ module tsr_status_fifo_sva (
       level
   ))
   else $error("status level changed without a push or pop");
+
+  // Reference queue, entry 0 the oldest
+  logic [31:0] model_reg[DEPTH];
+  logic [3:0] model_count_reg;
+
+  wire model_push = push && (model_count_reg != DEPTH);
+  wire model_pop = pop && (model_count_reg != 4'd0);
+  wire [3:0] count_popped = model_count_reg - 4'(model_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_count_reg <= 4'd0;
+    end else begin
+      if (model_pop) begin
+        for (int i = 0; i < int'(DEPTH) - 1; i++) model_reg[i] <= model_reg[i+1];
+      end
+      if (model_push) model_reg[count_popped[2:0]] <= push_data;
+      model_count_reg <= count_popped + 4'(model_push);
+    end
+  end
+
+  a_level :
+  assert property (@(posedge clk) disable iff (!rst_n) level == model_count_reg)
+  else $error("status level %0d, reference queue holds %0d", level, model_count_reg);
+
+  a_full :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (model_count_reg == DEPTH))
+  else $error("status full flag differs from the reference queue");
+
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (model_count_reg == 4'd0))
+  else $error("status empty flag differs from the reference queue");
+
+  a_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (model_count_reg != 4'd0) |-> head == model_reg[0])
+  else $error("status head %h, reference queue head %h", head, model_reg[0]);
 
 endmodule
 
@@ -271,12 +310,14 @@ bind tsr_job_queue tsr_job_queue_sva u_job_queue_sva (
 );
 
 bind tsr_status_fifo tsr_status_fifo_sva u_status_fifo_sva (
-    .clk  (clk),
+    .clk(clk),
     .rst_n(rst_n),
-    .push (push),
-    .full (full),
-    .pop  (pop),
+    .push(push),
+    .push_data(push_data),
+    .full(full),
+    .pop(pop),
     .empty(empty),
+    .head(head),
     .level(level)
 );
 

@@ -13,15 +13,20 @@ module tsr_input_sva (
     input s_axis_tlast,
     input s_axis_tuser,
     input job_valid,
+    input [5:0] job_n,
     input job_marked,
     input fill_free,
     input load_done,
+    input load_dropped,
     input [1:0] smp_wr_en,
+    input smp_wr_half,
     input [3:0] smp_wr_bank,
+    input [2*`TSR_ADDR_W-1:0] smp_wr_addr,
     input [1:0] state_reg
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
+  localparam ADDR_W = `TSR_ADDR_W;
 
   // Stream rules at the input
   a_tready_in_reset :
@@ -53,6 +58,123 @@ module tsr_input_sva (
   a_load_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !load_done);
 
+  // Next element in order
+  logic model_frame_reg;
+  logic model_dropped_reg;
+  logic [5:0] model_n_reg;
+  logic [5:0] model_row_reg;
+  logic [5:0] model_col_reg;
+
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire opening = !model_frame_reg && accept && s_axis_tuser;
+  wire in_frame = model_frame_reg || opening;
+  wire dropped = opening ? job_marked : model_dropped_reg;
+  wire [5:0] n = opening ? job_n : model_n_reg;
+
+  wire [5:0] row1 = (model_col_reg == n - 6'd1) ? model_row_reg + 6'd1 : model_row_reg;
+  wire [5:0] col1 = (model_col_reg == n - 6'd1) ? 6'd0 : model_col_reg + 6'd1;
+  wire [5:0] row2 = (col1 == n - 6'd1) ? row1 + 6'd1 : row1;
+  wire [5:0] col2 = (col1 == n - 6'd1) ? 6'd0 : col1 + 6'd1;
+
+  wire [5:0] row_after = smp_wr_en[1] ? row2 : smp_wr_en[0] ? row1 : model_row_reg;
+  wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : model_col_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done) begin
+      model_frame_reg <= 1'b0;
+      model_row_reg   <= 6'd0;
+      model_col_reg   <= 6'd0;
+    end else begin
+      model_frame_reg <= in_frame;
+      model_row_reg   <= row_after;
+      model_col_reg   <= col_after;
+    end
+    if (opening) begin
+      model_dropped_reg <= job_marked;
+      model_n_reg <= job_n;
+    end
+  end
+
+  wire [1:0] bank0 = model_row_reg[1:0] + model_col_reg[1:0];
+  wire [1:0] bank1 = row1[1:0] + col1[1:0];
+  wire [ADDR_W-1:0] addr0 = ADDR_W'(model_row_reg) * 16 + ADDR_W'(model_col_reg >> 2);
+  wire [ADDR_W-1:0] addr1 = ADDR_W'(row1) * 16 + ADDR_W'(col1 >> 2);
+
+  // Half of the frame's first write
+  logic model_half_set_reg;
+  logic model_half_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done) model_half_set_reg <= 1'b0;
+    else if (smp_wr_en[0]) model_half_set_reg <= 1'b1;
+    if (smp_wr_en[0] && !model_half_set_reg) model_half_reg <= smp_wr_half;
+  end
+
+  // Elements the writes actually reach, decoded from bank and address, and the frame's bitmap
+  wire [5:0] written_row0 = smp_wr_addr[ADDR_W-1:4];
+  wire [5:0] written_col0 = {smp_wr_addr[3:0], smp_wr_bank[1:0] - written_row0[1:0]};
+  wire [5:0] written_row1 = smp_wr_addr[2*ADDR_W-1:ADDR_W+4];
+  wire [5:0] written_col1 = {smp_wr_addr[ADDR_W+3:ADDR_W], smp_wr_bank[3:2] - written_row1[1:0]};
+
+  logic [63:0] written_reg[64];
+  logic [12:0] written_count_reg;
+
+  wire [12:0] written_count = written_count_reg + 13'(smp_wr_en[0]) + 13'(smp_wr_en[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done) begin
+      for (int row = 0; row < 64; row++) written_reg[row] <= '0;
+      written_count_reg <= '0;
+    end else begin
+      if (smp_wr_en[0]) written_reg[written_row0][written_col0] <= 1'b1;
+      if (smp_wr_en[1]) written_reg[written_row1][written_col1] <= 1'b1;
+      written_count_reg <= written_count;
+    end
+  end
+
+  // Every write lands on the next element in order, once, inside the frame
+  a_write_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) (|smp_wr_en) |-> in_frame && !dropped);
+
+  a_write_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    smp_wr_en[0] |-> (smp_wr_bank[1:0] == bank0) && (smp_wr_addr[ADDR_W-1:0] == addr0));
+
+  a_write_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    smp_wr_en[1] |-> (smp_wr_bank[3:2] == bank1) && (smp_wr_addr[2*ADDR_W-1:ADDR_W] == addr1));
+
+  a_write_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) smp_wr_en[0] |-> model_row_reg < n);
+
+  a_write_once_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    smp_wr_en[0] |-> (written_row0 < n) && (written_col0 < n) && !written_reg[written_row0][written_col0]);
+
+  a_write_once_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    smp_wr_en[1] |-> (written_row1 < n) && (written_col1 < n) && !written_reg[written_row1][written_col1] &&
+      ({written_row1, written_col1} != {written_row0, written_col0}));
+
+  a_write_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    smp_wr_en[0] && model_half_set_reg |-> smp_wr_half == model_half_reg);
+
+  // Frame end
+  a_frame_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_done && !dropped |-> (row_after == n) && (col_after == 6'd0) && (written_count == 13'(n) * 13'(n)));
+
+  a_dropped_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_done && dropped |-> (row_after == 6'd0) && (col_after == 6'd0) && (written_count == 13'd0));
+
+  a_done_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> in_frame);
+
+  a_done_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> load_dropped == dropped);
+
 endmodule
 
 module tsr_frame_store_sva #(
@@ -62,12 +184,25 @@ module tsr_frame_store_sva #(
     input rst_n,
     input [1:0] smp_wr_en,
     input smp_wr_half,
+    input [3:0] smp_wr_bank,
+    input [2*`TSR_ADDR_W-1:0] smp_wr_addr,
     input disp_valid,
+    input [`TSR_IDX_W-1:0] disp_group,
+    input [ENGINES-1:0] disp_mask,
+    input disp_cols,
+    input disp_first,
+    input disp_half,
     input [5:0] disp_n,
+    input disp_busy,
     input [ENGINES-1:0] eng_wr_valid,
+    input [ENGINES*6-1:0] eng_wr_word,
     input [ENGINES*6-1:0] eng_wr_sym,
+    input wr_cols,
+    input wr_dec_half,
     input out_rd_en,
     input out_rd_half,
+    input [5:0] out_rd_row,
+    input [3:0] out_rd_colgrp,
     input busy_reg,
     input stream_last,
     input first_reg,
@@ -80,11 +215,23 @@ module tsr_frame_store_sva #(
     input [3:0] wr_bank_en,
     input [3:0] ext_rd_en,
     input [7:0] smp_ce,
-    input [7:0] dec_ce
+    input [7:0] dec_ce,
+    input [7:0] smp_ram_ce,
+    input [7:0] smp_ram_we,
+    input [8*`TSR_ADDR_W-1:0] smp_ram_addr,
+    input [7:0] dec_ram_ce,
+    input [7:0] dec_ram_we,
+    input [8*`TSR_ADDR_W-1:0] dec_ram_addr,
+    input [3:0] ext_ram_rd_en,
+    input [4*`TSR_ADDR_W-1:0] ext_ram_rd_addr,
+    input [3:0] ext_ram_wr_en,
+    input [4*`TSR_ADDR_W-1:0] ext_ram_wr_addr
 );
 
   localparam E = ENGINES;
   localparam BANKS = 4;
+  localparam ADDR_W = `TSR_ADDR_W;
+  localparam GROUP_SHIFT = (E == 4) ? 2 : (E == 2) ? 1 : 0;
 
   // Engines that touch each bank in this cycle
   function automatic int bank_users(input [E*2-1:0] bank, input [E-1:0] active, input [1:0] b);
@@ -153,6 +300,182 @@ module tsr_frame_store_sva #(
 
   a_write_back_lockstep :
   assert property (@(posedge clk) disable iff (!rst_n) same_sym(eng_wr_sym, eng_wr_valid));
+
+  // Reference model of the accesses the contract asks for
+  function automatic [ADDR_W-1:0] element_addr(input cols, input [5:0] word, input [5:0] sym);
+    return cols ? ADDR_W'(sym) * 16 + ADDR_W'(word >> 2) : ADDR_W'(word) * 16 + ADDR_W'(sym >> 2);
+  endfunction
+
+  // Stream of a dispatched group: symbol s is read s + 1 cycles after the dispatch
+  logic model_stream_reg;
+  logic [5:0] model_sym_reg;
+  logic [5:0] model_n_reg;
+  logic [5:0] model_group_reg;
+  logic [E-1:0] model_mask_reg;
+  logic model_cols_reg;
+  logic model_first_reg;
+  logic model_half_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_stream_reg <= 1'b0;
+      model_sym_reg <= 6'd0;
+    end else if (disp_valid) begin
+      model_stream_reg <= 1'b1;
+      model_sym_reg <= 6'd0;
+    end else if (model_stream_reg) begin
+      model_stream_reg <= (model_sym_reg + 6'd1 != model_n_reg);
+      model_sym_reg <= model_sym_reg + 6'd1;
+    end
+    if (disp_valid) begin
+      model_n_reg <= disp_n;
+      model_group_reg <= 6'(disp_group);
+      model_mask_reg <= disp_mask;
+      model_cols_reg <= disp_cols;
+      model_first_reg <= disp_first;
+      model_half_reg <= disp_half;
+    end
+  end
+
+  // Write-back one cycle after the engines write
+  logic [E-1:0] model_wb_valid_reg;
+  logic [E*6-1:0] model_wb_word_reg;
+  logic [E*6-1:0] model_wb_sym_reg;
+  logic model_wb_cols_reg;
+  logic model_wb_half_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) model_wb_valid_reg <= '0;
+    else model_wb_valid_reg <= eng_wr_valid;
+    model_wb_word_reg <= eng_wr_word;
+    model_wb_sym_reg  <= eng_wr_sym;
+    model_wb_cols_reg <= wr_cols;
+    model_wb_half_reg <= wr_dec_half;
+  end
+
+  // Accesses per bank
+  logic [2:0] stream_reads[BANKS];
+  logic [ADDR_W-1:0] stream_addr[BANKS];
+  logic [2:0] write_backs[BANKS];
+  logic [ADDR_W-1:0] write_back_addr[BANKS];
+
+  logic [5:0] word;
+  logic [5:0] sym;
+  logic [1:0] bank;
+
+  always_comb begin
+    word = 6'd0;
+    sym  = 6'd0;
+    bank = 2'd0;
+    for (int b = 0; b < BANKS; b++) begin
+      stream_reads[b] = 3'd0;
+      stream_addr[b] = '0;
+      write_backs[b] = 3'd0;
+      write_back_addr[b] = '0;
+    end
+    for (int e = 0; e < E; e++) begin
+      if (model_stream_reg && model_mask_reg[e]) begin
+        word = (model_group_reg << GROUP_SHIFT) + 6'(e);
+        bank = word[1:0] + model_sym_reg[1:0];
+        stream_reads[bank]++;
+        stream_addr[bank] = element_addr(model_cols_reg, word, model_sym_reg);
+      end
+      if (model_wb_valid_reg[e]) begin
+        word = model_wb_word_reg[e*6+:6];
+        sym  = model_wb_sym_reg[e*6+:6];
+        bank = word[1:0] + sym[1:0];
+        write_backs[bank]++;
+        write_back_addr[bank] = element_addr(model_wb_cols_reg, word, sym);
+      end
+    end
+  end
+
+  wire [ADDR_W-1:0] out_addr = ADDR_W'(out_rd_row) * 16 + ADDR_W'(out_rd_colgrp);
+
+  // The store is busy while it streams, except in the last cycle
+  a_busy_stream :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    disp_busy == (model_stream_reg && (model_sym_reg + 6'd1 != model_n_reg)));
+
+  // Every RAM port carries at most one access, and exactly the one asked for
+  generate
+    for (genvar b = 0; b < BANKS; b++) begin : g_port
+      wire [2:0] reads = stream_reads[b];
+      wire [2:0] writes = write_backs[b];
+      wire [ADDR_W-1:0] read_addr = stream_addr[b];
+      wire [ADDR_W-1:0] write_addr = write_back_addr[b];
+      wire ext_rd_en_port = ext_ram_rd_en[b];
+      wire ext_wr_en_port = ext_ram_wr_en[b];
+      wire [ADDR_W-1:0] ext_rd_addr_port = ext_ram_rd_addr[b*ADDR_W+:ADDR_W];
+      wire [ADDR_W-1:0] ext_wr_addr_port = ext_ram_wr_addr[b*ADDR_W+:ADDR_W];
+
+      // Stream words are consecutive, so only engines out of lockstep can meet in a bank
+      a_one_write_back :
+      assert property (@(posedge clk) disable iff (!rst_n) writes <= 3'd1);
+
+      a_ext_read_port :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ext_rd_en_port == ((reads != 3'd0) && !model_first_reg));
+
+      a_ext_read_addr :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ext_rd_en_port |-> ext_rd_addr_port == read_addr);
+
+      a_ext_write_port :
+      assert property (@(posedge clk) disable iff (!rst_n) ext_wr_en_port == (writes != 3'd0));
+
+      a_ext_write_addr :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ext_wr_en_port |-> ext_wr_addr_port == write_addr);
+
+      for (genvar h = 0; h < 2; h++) begin : g_half
+        localparam int PORT = h * BANKS + b;
+
+        wire smp_ce_port = smp_ram_ce[PORT];
+        wire smp_we_port = smp_ram_we[PORT];
+        wire [ADDR_W-1:0] smp_addr_port = smp_ram_addr[PORT*ADDR_W+:ADDR_W];
+        wire dec_ce_port = dec_ram_ce[PORT];
+        wire dec_we_port = dec_ram_we[PORT];
+        wire [ADDR_W-1:0] dec_addr_port = dec_ram_addr[PORT*ADDR_W+:ADDR_W];
+
+        // Sample bank: two input writes and the stream read
+        wire in0 = smp_wr_en[0] && (smp_wr_half == h) && (smp_wr_bank[1:0] == b);
+        wire in1 = smp_wr_en[1] && (smp_wr_half == h) && (smp_wr_bank[3:2] == b);
+        wire stream = (reads != 3'd0) && (model_half_reg == h);
+        wire [2:0] smp_accesses = 3'(in0) + 3'(in1) + (stream ? reads : 3'd0);
+        wire [ADDR_W-1:0] smp_expect = in0 ? smp_wr_addr[ADDR_W-1:0] :
+            in1 ? smp_wr_addr[2*ADDR_W-1:ADDR_W] : read_addr;
+
+        // Decision bank: write-back and the output read
+        wire wb = (writes != 3'd0) && (model_wb_half_reg == h);
+        wire out = out_rd_en && (out_rd_half == h);
+        wire [2:0] dec_accesses = (wb ? writes : 3'd0) + 3'(out);
+        wire [ADDR_W-1:0] dec_expect = wb ? write_addr : out_addr;
+
+        a_smp_one_access :
+        assert property (@(posedge clk) disable iff (!rst_n) smp_accesses <= 3'd1);
+
+        a_smp_port :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (smp_ce_port == (smp_accesses != 3'd0)) && (smp_we_port == (in0 || in1)));
+
+        a_smp_addr :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          smp_ce_port |-> smp_addr_port == smp_expect);
+
+        a_dec_one_access :
+        assert property (@(posedge clk) disable iff (!rst_n) dec_accesses <= 3'd1);
+
+        a_dec_port :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (dec_ce_port == (dec_accesses != 3'd0)) && (dec_we_port == wb));
+
+        a_dec_addr :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          dec_ce_port |-> dec_addr_port == dec_expect);
+      end
+    end
+  endgenerate
 
 endmodule
 
@@ -242,11 +565,15 @@ bind tsr_input tsr_input_sva u_input_sva (
     .s_axis_tlast(s_axis_tlast),
     .s_axis_tuser(s_axis_tuser),
     .job_valid(job_valid),
+    .job_n(job_n),
     .job_marked(job_marked),
     .fill_free(fill_free),
     .load_done(load_done),
+    .load_dropped(load_dropped),
     .smp_wr_en(smp_wr_en),
+    .smp_wr_half(smp_wr_half),
     .smp_wr_bank(smp_wr_bank),
+    .smp_wr_addr(smp_wr_addr),
     .state_reg(state_reg)
 );
 
@@ -257,12 +584,25 @@ bind tsr_frame_store tsr_frame_store_sva #(
     .rst_n(rst_n),
     .smp_wr_en(smp_wr_en),
     .smp_wr_half(smp_wr_half),
+    .smp_wr_bank(smp_wr_bank),
+    .smp_wr_addr(smp_wr_addr),
     .disp_valid(disp_valid),
+    .disp_group(disp_group),
+    .disp_mask(disp_mask),
+    .disp_cols(disp_cols),
+    .disp_first(disp_first),
+    .disp_half(disp_half),
     .disp_n(disp_n),
+    .disp_busy(disp_busy),
     .eng_wr_valid(eng_wr_valid),
+    .eng_wr_word(eng_wr_word),
     .eng_wr_sym(eng_wr_sym),
+    .wr_cols(wr_cols),
+    .wr_dec_half(wr_dec_half),
     .out_rd_en(out_rd_en),
     .out_rd_half(out_rd_half),
+    .out_rd_row(out_rd_row),
+    .out_rd_colgrp(out_rd_colgrp),
     .busy_reg(busy_reg),
     .stream_last(stream_last),
     .first_reg(first_reg),
@@ -275,7 +615,79 @@ bind tsr_frame_store tsr_frame_store_sva #(
     .wr_bank_en(wr_bank_en),
     .ext_rd_en(ext_rd_en),
     .smp_ce(smp_ce),
-    .dec_ce(dec_ce)
+    .dec_ce(dec_ce),
+    .smp_ram_ce({
+      g_half[1].g_bank[3].u_smp.ce,
+      g_half[1].g_bank[2].u_smp.ce,
+      g_half[1].g_bank[1].u_smp.ce,
+      g_half[1].g_bank[0].u_smp.ce,
+      g_half[0].g_bank[3].u_smp.ce,
+      g_half[0].g_bank[2].u_smp.ce,
+      g_half[0].g_bank[1].u_smp.ce,
+      g_half[0].g_bank[0].u_smp.ce
+    }),
+    .smp_ram_we({
+      g_half[1].g_bank[3].u_smp.we,
+      g_half[1].g_bank[2].u_smp.we,
+      g_half[1].g_bank[1].u_smp.we,
+      g_half[1].g_bank[0].u_smp.we,
+      g_half[0].g_bank[3].u_smp.we,
+      g_half[0].g_bank[2].u_smp.we,
+      g_half[0].g_bank[1].u_smp.we,
+      g_half[0].g_bank[0].u_smp.we
+    }),
+    .smp_ram_addr({
+      g_half[1].g_bank[3].u_smp.addr,
+      g_half[1].g_bank[2].u_smp.addr,
+      g_half[1].g_bank[1].u_smp.addr,
+      g_half[1].g_bank[0].u_smp.addr,
+      g_half[0].g_bank[3].u_smp.addr,
+      g_half[0].g_bank[2].u_smp.addr,
+      g_half[0].g_bank[1].u_smp.addr,
+      g_half[0].g_bank[0].u_smp.addr
+    }),
+    .dec_ram_ce({
+      g_half[1].g_bank[3].u_dec.ce,
+      g_half[1].g_bank[2].u_dec.ce,
+      g_half[1].g_bank[1].u_dec.ce,
+      g_half[1].g_bank[0].u_dec.ce,
+      g_half[0].g_bank[3].u_dec.ce,
+      g_half[0].g_bank[2].u_dec.ce,
+      g_half[0].g_bank[1].u_dec.ce,
+      g_half[0].g_bank[0].u_dec.ce
+    }),
+    .dec_ram_we({
+      g_half[1].g_bank[3].u_dec.we,
+      g_half[1].g_bank[2].u_dec.we,
+      g_half[1].g_bank[1].u_dec.we,
+      g_half[1].g_bank[0].u_dec.we,
+      g_half[0].g_bank[3].u_dec.we,
+      g_half[0].g_bank[2].u_dec.we,
+      g_half[0].g_bank[1].u_dec.we,
+      g_half[0].g_bank[0].u_dec.we
+    }),
+    .dec_ram_addr({
+      g_half[1].g_bank[3].u_dec.addr,
+      g_half[1].g_bank[2].u_dec.addr,
+      g_half[1].g_bank[1].u_dec.addr,
+      g_half[1].g_bank[0].u_dec.addr,
+      g_half[0].g_bank[3].u_dec.addr,
+      g_half[0].g_bank[2].u_dec.addr,
+      g_half[0].g_bank[1].u_dec.addr,
+      g_half[0].g_bank[0].u_dec.addr
+    }),
+    .ext_ram_rd_en({
+      g_ext[3].u_ext.rd_en, g_ext[2].u_ext.rd_en, g_ext[1].u_ext.rd_en, g_ext[0].u_ext.rd_en
+    }),
+    .ext_ram_rd_addr({
+      g_ext[3].u_ext.rd_addr, g_ext[2].u_ext.rd_addr, g_ext[1].u_ext.rd_addr, g_ext[0].u_ext.rd_addr
+    }),
+    .ext_ram_wr_en({
+      g_ext[3].u_ext.wr_en, g_ext[2].u_ext.wr_en, g_ext[1].u_ext.wr_en, g_ext[0].u_ext.wr_en
+    }),
+    .ext_ram_wr_addr({
+      g_ext[3].u_ext.wr_addr, g_ext[2].u_ext.wr_addr, g_ext[1].u_ext.wr_addr, g_ext[0].u_ext.wr_addr
+    })
 );
 
 bind tsr_output tsr_output_sva u_output_sva (
