@@ -9,10 +9,13 @@ try:
 except ImportError:
     import tsr_gf as gf
 
-# Received values are quantized as round(y * SCALE) clamped to -16..15, so a
-# noiseless +1 maps to 8 and the clamp sits near 2. Scales of 4 and 6 lose
-# about 0.2 dB against the floating-point decoder at the waterfall, 8 does not.
-SCALE = 8.0
+# Received values are quantized as round(y * SCALE) clamped to -16..15. At 16
+# a noiseless +1 sits on the rail and about half the samples clip, but the
+# samples near zero, which pick the least reliable bits, get steps of 1/16. On
+# the steep waterfall of the 63/56 code the fixed-point decoder, with tables
+# tuned at each scale, made fewer bit errors at 16 than at 10 to 14, and far
+# fewer than at 8 with the reset tables.
+SCALE = 16.0
 SAMPLE_MIN = -16
 SAMPLE_MAX = 15
 

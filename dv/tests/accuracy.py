@@ -26,9 +26,9 @@ _spec = importlib.util.spec_from_file_location("run_tests", os.path.join(ROOT, "
 run_tests = importlib.util.module_from_spec(_spec)
 _spec.loader.exec_module(run_tests)
 
-# The 63/56 code at p = 4 and cap 8 with the reset alpha and beta tables. The
-# floating-point decoder falls from a bit error rate of about 1e-2 to 6e-4 over
-# these three points, so all of them sit on its waterfall.
+# The 63/56 code at p = 4 and cap 8. On the tuning frames the floating-point
+# decoder falls from a bit error rate of about 7e-3 to 4e-4 over these three
+# points, between 1e-2 at 4.3 dB and one or two failed frames in 100 at 4.7 dB.
 N, R, P, CAP = 63, 7, 4, 8
 POINTS = [4.4, 4.5, 4.6]
 FRAMES = 100
@@ -37,23 +37,32 @@ RATIO_MAX = 1.25
 SEED_BASE = 900000
 OUT = os.path.join("build", "accuracy")
 
+# Each decoder runs with its own tables, chosen for its fewest bit errors on
+# 200 tuning frames a point from seed 700000 up, away from the measurement
+# seeds. Beta counts R_in LSBs, which are 1/16 of the channel's +1 at the
+# sample scale, and the float tables are in units of that +1. Both decoders did
+# better with beta near 1 than with the reset tables.
+ALPHA = [0, 8, 12] + [15] * 13
+BETA = [12, 14, 17] + [19] * 13
+FLOAT_ALPHA = [value / 16.0 for value in [0, 6, 10] + [15] * 13]
+FLOAT_BETA = [value / 16.0 for value in [12, 14, 17] + [19] * 13]
+
 
 def frame_seed(point_index, frame):
     return SEED_BASE + 1000 * point_index + frame
 
 
 def mode():
-    return Mode(n=N, r=R, p=P, cap=CAP, early_stop=True)
+    return Mode(n=N, r=R, p=P, cap=CAP, early_stop=True, alpha=list(ALPHA), beta=list(BETA))
 
 
 def reference_errors(point_index, ebn0, frames):
     """Float and fixed-point bit errors per frame, and the sent information."""
     fixed_mode = mode()
-    alpha, beta = tsr_float.tables_from_mode(fixed_mode)
     rows = []
     for frame in range(frames):
         sent = tsr_channel.random_frame(frame_seed(point_index, frame), N, R, ebn0)
-        floating = tsr_float.decode_frame_float(sent.received, N, R, P, alpha, beta, CAP, early_stop=True)
+        floating = tsr_float.decode_frame_float(sent.received, N, R, P, FLOAT_ALPHA, FLOAT_BETA, CAP, early_stop=True)
         fixed = decode_frame(sent.samples, fixed_mode)
         rows.append({
             "info": sent.info,
@@ -69,7 +78,7 @@ def write_case(name, point_index, ebn0, first, count):
     fixed_mode = mode()
     case = {
         "seed": frame_seed(point_index, first) % 100000 + 1,
-        "mode": {"n": N, "r": R, "p": P, "cap": CAP, "early_stop": True},
+        "mode": {"n": N, "r": R, "p": P, "cap": CAP, "early_stop": True, "alpha": list(ALPHA), "beta": list(BETA)},
         "jobs": [{"tag": (first + index) & 0xFF, "frame": {"ebn0": ebn0, "seed": frame_seed(point_index, first + index)}}
                  for index in range(count)],
     }
