@@ -115,7 +115,8 @@ def random_case(case):
             elif choice == 2:
                 lines.append(f"RD {ADDR_IRQ_STATUS:x}")
             elif choice == 3:
-                lines.append("RD 30")
+                # A second STATUS reader would race the interrupt-driven one
+                lines.append("RD 30" if case.get("status") != "irq" else f"RD {ADDR_LEVEL:x}")
             else:
                 lines.append(f"WAIT {int(rng.integers(1, 300)):x}")
         job["host"] = lines
@@ -278,7 +279,7 @@ def generate(case_path, out_dir):
         tag = job["tag"] & 0xFF
         samples, len_err = unpack_input(received[index], mode.n)
         result = decode_frame(samples, mode)
-        if len_err and aborted.get(index) not in ("wait", "load", "loaded"):
+        if len_err:
             sticky[phase] |= IRQ_LEN_ERR
         status = status_word(tag, result.hi_used, result.converged, 0, len_err, result.failed)
         status_lines.append(f"{phase} {index} {status:x} ffffffff -1")

@@ -172,8 +172,8 @@ module tb_scoreboard (
         exp_status.hi_max = status_expected[status_index].value[12:8];
       end
       default: begin
-        exp_status.value = (exp_status.value & StatusTag) | StatusAborted | StatusValid;
-        exp_status.mask = ~StatusLenErr;
+        exp_status.value = (exp_status.value & (StatusTag | StatusLenErr)) | StatusAborted | StatusValid;
+        exp_status.mask = '1;
         exp_status.hi_max = -1;
       end
     endcase
