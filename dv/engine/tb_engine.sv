@@ -175,10 +175,10 @@ module tb_engine;
           end
           failed_words += word_failed[w];
           checked_words++;
-          next_check++;
-          expect_sym = 0;
+          next_check <= next_check + 1;
+          expect_sym <= 0;
         end else begin
-          expect_sym++;
+          expect_sym <= expect_sym + 1;
         end
       end
     end else if (rst_n && (done || failed)) begin
@@ -188,9 +188,12 @@ module tb_engine;
 
   // Driver: words of one mode back to back every II cycles, the engine drained
   // before the mode changes
+  // send_word leaves its last symbol on the stream, and the caller idles the stream only before
+  // a wait. Verilator 5.052 can commit the clear after the next word's first symbol when both
+  // are assigned in the same time step from different loop levels, which dropped that symbol.
   task automatic send_word(input int w);
-    start_cycle[w] = cycle;
-    sent_words = w + 1;
+    start_cycle[w] <= cycle;
+    sent_words <= w + 1;
     for (int s = 0; s < word_n[w]; s++) begin
       in_valid <= 1'b1;
       in_first <= (s == 0);
@@ -199,6 +202,9 @@ module tb_engine;
       in_rin   <= word_rin[w][s];
       @(posedge clk);
     end
+  endtask
+
+  task automatic idle_stream();
     in_valid <= 1'b0;
     in_first <= 1'b0;
     in_last  <= 1'b0;
@@ -243,6 +249,7 @@ module tb_engine;
 
     for (int w = 0; w < words; w++) begin
       if (w > 0 && !same_mode(w, w - 1)) begin
+        idle_stream();
         drain();
         repeat (2) @(posedge clk);
         mode_n <= 6'(word_n[w]);
@@ -254,11 +261,13 @@ module tb_engine;
         repeat (2) @(posedge clk);
       end else if (w > 0) begin
         interval = (word_p[w] == 5) ? 2 * `TSR_II : `TSR_II;
+        if (cycle - start_cycle[w-1] < interval) idle_stream();
         while (cycle - start_cycle[w-1] < interval) @(posedge clk);
         back_to_back++;
       end
       send_word(w);
     end
+    idle_stream();
     drain();
     repeat (20) @(posedge clk);
 

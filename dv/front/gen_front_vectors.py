@@ -125,6 +125,24 @@ def make_word(rng, n, r, thr, shape):
 SHAPES = ("uniform", "ties", "saturated", "cluster", "codeword", "zero", "s1zero")
 
 
+def folds_to_63(lrb, n, r):
+    """True when an LRB's exponent b + i m is a nonzero multiple of 63 for some i up to r."""
+    for pos in lrb:
+        degree = n - 1 - pos // BITS
+        for i in range(1, r + 1):
+            raw = pos % BITS + i * degree
+            if raw and raw % 63 == 0:
+                return True
+    return False
+
+
+def exponent_63_word(rng, magnitude):
+    """n = 63 with bit 1 of symbol 0 least reliable, so b + i m = 1 + 62 = 63 at i = 1."""
+    rin = [rng.choice((-1, 1)) * rng.randint(magnitude + 1, MAX_MAG) for _ in range(63 * BITS)]
+    rin[1] = rng.choice((-1, 1)) * magnitude
+    return rin
+
+
 def pack(values, width):
     word = 0
     for index, value in enumerate(values):
@@ -158,8 +176,30 @@ def main():
     rng = random.Random(args.seed)
 
     lines = ["# WORD n r p bypass_en thr word_index / n x RIN hex / SYN hex / LRB (pos mag) x 5 / BYPASS / LANE pass lane syn metric flips / END"]
-    words = 0
-    stats = {"bypass": 0, "zero_syn": 0, "s1_only": 0}
+    stats = {"words": 0, "bypass": 0, "zero_syn": 0, "s1_only": 0, "exponent63": 0}
+
+    def add_word(rin, n, r, p, bypass_en, thr):
+        base, lrb, mags, bypass, lanes = expected(rin, n, r, p, bypass_en, thr)
+        stats["words"] += 1
+        stats["bypass"] += bypass
+        stats["zero_syn"] += not any(base)
+        stats["s1_only"] += base[0] == 0 and any(base)
+        stats["exponent63"] += folds_to_63(lrb, n, r)
+        lines.append(f"WORD {n} {r} {p} {bypass_en} {thr} {rng.randrange(64)}")
+        for j in range(n):
+            lines.append(f"RIN {pack(rin[BITS * j : BITS * j + BITS], 6):09x}")
+        lines.append(f"SYN {pack(base, 6):011x}")
+        pairs = []
+        for q in range(PMAX):
+            pos = lrb[q] if q < p else 0
+            pairs.append(f"{(pos // BITS) << 3 | pos % BITS:03x} {mags[q] if q < p else 0:02x}")
+        lines.append("LRB " + " ".join(pairs))
+        lines.append(f"BYPASS {int(bypass)}")
+        for lane in lanes:
+            lines.append("LANE {} {} {:011x} {:03x} {:02x}".format(*lane))
+        lines.append("END")
+        return lrb
+
     for batch in range(args.batches):
         n = rng.randint(32, 63)
         r = rng.choice((3, 5, 7))
@@ -169,33 +209,22 @@ def main():
         lines.append(f"BATCH {batch}")
         for _ in range(rng.randint(1, 6)):
             shape = rng.choice(SHAPES)
-            rin = make_word(rng, n, r, thr, shape)
-            base, lrb, mags, bypass, lanes = expected(rin, n, r, p, bypass_en, thr)
-            stats["bypass"] += bypass
-            stats["zero_syn"] += not any(base)
-            stats["s1_only"] += base[0] == 0 and any(base)
-            lines.append(f"WORD {n} {r} {p} {bypass_en} {thr} {rng.randrange(64)}")
-            for j in range(n):
-                lines.append(f"RIN {pack(rin[BITS * j : BITS * j + BITS], 6):09x}")
-            lines.append(f"SYN {pack(base, 6):011x}")
-            pairs = []
-            for q in range(PMAX):
-                pos = lrb[q] if q < p else 0
-                pairs.append(f"{(pos // BITS) << 3 | pos % BITS:03x} {mags[q] if q < p else 0:02x}")
-            lines.append("LRB " + " ".join(pairs))
-            lines.append(f"BYPASS {int(bypass)}")
-            for lane in lanes:
-                lines.append("LANE {} {} {:011x} {:03x} {:02x}".format(*lane))
-            lines.append("END")
-            words += 1
+            add_word(make_word(rng, n, r, thr, shape), n, r, p, bypass_en, thr)
+
+    # Directed batch: an LRB exponent of exactly 63, at magnitude 0 and 1
+    lines.append(f"BATCH {args.batches}")
+    for magnitude in (0, 1):
+        lrb = add_word(exponent_63_word(rng, magnitude), 63, 7, 5, 0, 0)
+        if lrb[0] != 1 or not folds_to_63(lrb, 63, 7):
+            raise AssertionError("directed word does not reach the exponent 63")
     lines.append("FINISH")
 
     out = Path(args.out)
     out.parent.mkdir(parents=True, exist_ok=True)
     out.write_text("\n".join(lines) + "\n")
     print(
-        f"{words} words, {stats['bypass']} bypassed, {stats['zero_syn']} with zero syndromes,"
-        f" {stats['s1_only']} with only S_1 zero -> {out}"
+        f"{stats['words']} words, {stats['bypass']} bypassed, {stats['zero_syn']} with zero syndromes,"
+        f" {stats['s1_only']} with only S_1 zero, {stats['exponent63']} with an LRB exponent of 63 -> {out}"
     )
 
 

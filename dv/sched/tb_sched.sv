@@ -292,7 +292,7 @@ module tb_sched;
             $error("job %0d opened sample half %0d, which job %0d still holds", j, half,
                    half_owner[half]);
           end
-          half_owner[half] = j;
+          half_owner[half] <= j;
           job_opened[j] <= 1'b1;
           repeat (100 + $urandom_range(0, 40)) @(posedge clk);
           load_done <= 1'b1;
@@ -329,11 +329,26 @@ module tb_sched;
   wire zero_value = (active_job >= 0) && (active_hi >= job_zero_from[active_job]);
   assign xs_zero = (settle_count >= XS_LAT) ? zero_value : !zero_value;
 
+  // Other processes and the xs_zero and abort_at_end wires read the model state, so the block
+  // works on local copies and writes the state back with nonblocking assignments at its end.
+  // Every reader then sees the same values at an edge in any process order.
+  int records_written = 0;
+
   always @(posedge clk) begin
     logic [ENGINES-1:0] done_next;
     logic [ENGINES-1:0] failed_next;
     logic [ENGINES-1:0] busy_next;
     int done_now;
+    int job;
+    int hi;
+    bit [63:0] dispatched;
+    int done_count;
+    int settle;
+    job = active_job;
+    hi = active_hi;
+    dispatched = half_dispatched;
+    done_count = half_done_count;
+    settle = settle_count;
 
     // done pulses seen in this cycle
     done_now = 0;
@@ -343,16 +358,15 @@ module tb_sched;
         errors++;
         $error("done pulse without an active frame");
       end
-      half_done_count = half_done_count + done_now;
+      done_count = done_count + done_now;
       last_done_cycle = cycle;
-      if (active_job < 0 || half_done_count > job_n[active_job]) begin
+      if (job < 0 || done_count > job_n[job]) begin
         errors++;
-        $error("job %0d: %0d done pulses in half-iteration %0d", active_job, half_done_count,
-               active_hi);
+        $error("job %0d: %0d done pulses in half-iteration %0d", job, done_count, hi);
       end
     end
-    if (done_now > 0 && active_job >= 0 && half_done_count == job_n[active_job]) settle_count <= 1;
-    else if (settle_count > 0 && settle_count < 20) settle_count <= settle_count + 1;
+    if (done_now > 0 && job >= 0 && done_count == job_n[job]) settle = 1;
+    else if (settle > 0 && settle < 20) settle = settle + 1;
 
     // frame start and retire
     if (pop) begin
@@ -365,9 +379,9 @@ module tb_sched;
           errors++;
           $error("job %0d started with engines busy", queue_id[0]);
         end
-        active_job = queue_id[0];
-        active_hi = 0;
-        job_started[queue_id[0]] = 1'b1;
+        job = queue_id[0];
+        hi = 0;
+        job_started[queue_id[0]] <= 1'b1;
       end else if (!head_loaded) begin
         errors++;
         $error("job %0d retired before its frame was consumed", queue_id[0]);
@@ -376,78 +390,96 @@ module tb_sched;
 
     // half-iteration start
     if (xs_start) begin
-      if (active_hi > 0 && (half_dispatched != (64'd1 << job_n[active_job]) - 1 ||
-                            half_done_count != job_n[active_job])) begin
+      if (hi > 0 && (dispatched != (64'd1 << job_n[job]) - 1 || done_count != job_n[job])) begin
         errors++;
-        $error("job %0d: half-iteration %0d closed with %0d words done", active_job, active_hi,
-               half_done_count);
+        $error("job %0d: half-iteration %0d closed with %0d words done", job, hi, done_count);
       end
-      if (active_hi > 0 && settle_count < XS_LAT) begin
+      if (hi > 0 && settle_count < XS_LAT) begin
         errors++;
-        $error("job %0d: barrier opened %0d cycles after the last done", active_job, settle_count);
+        $error("job %0d: barrier opened %0d cycles after the last done", job, settle_count);
       end
-      active_hi = active_hi + 1;
-      job_halves_started[active_job] = active_hi;
-      half_dispatched = '0;
-      half_done_count = 0;
-      settle_count <= 0;
+      hi = hi + 1;
+      job_halves_started[job] <= hi;
+      dispatched = '0;
+      done_count = 0;
+      settle = 0;
     end
 
     // group dispatch
     if (disp_valid) begin
-      int j;
       int interval;
-      j = active_job;
-      interval = (j >= 0 && job_p[j] == 5) ? 126 : 63;
-      if (!decoding || j < 0) begin
+      interval = (job >= 0 && job_p[job] == 5) ? 126 : 63;
+      if (!decoding || job < 0) begin
         errors++;
         $error("dispatch without an active frame");
       end
-      if (job_abort_cycle[j] >= 0 && cycle > job_abort_cycle[j]) begin
+      if (job_abort_cycle[job] >= 0 && cycle > job_abort_cycle[job]) begin
         errors++;
-        $error("job %0d: dispatch after its abort", j);
+        $error("job %0d: dispatch after its abort", job);
       end
       if (cycle - last_dispatch_cycle < interval) begin
         errors++;
-        $error("job %0d: groups %0d cycles apart", j, cycle - last_dispatch_cycle);
+        $error("job %0d: groups %0d cycles apart", job, cycle - last_dispatch_cycle);
       end
-      if (half_dispatched == '0 && active_hi > 1 && cycle - last_done_cycle > TURNAROUND) begin
+      if (dispatched == '0 && hi > 1 && cycle - last_done_cycle > TURNAROUND) begin
         errors++;
-        $error("job %0d: barrier turnaround of %0d cycles", j, cycle - last_done_cycle);
+        $error("job %0d: barrier turnaround of %0d cycles", job, cycle - last_done_cycle);
       end
-      if (disp_first != (active_hi == 1) || disp_cols != (active_hi % 2 == 0) || act_cols != disp_cols ||
-          disp_n != 6'(job_n[j]) || disp_half != job_half[j] || disp_alpha != alpha_entry(
-              j, active_hi - 1
-          ) || act_beta != beta_entry(
-              j, active_hi - 1
-          ) || act_n != 6'(job_n[j]) || act_r != 3'(job_r[j]) || act_p != 3'(job_p[j]) ||
-              act_bypass_en != j[0] || act_thr != 5'(j + 3)) begin
+      if (disp_first != (hi == 1) || disp_cols != (hi % 2 == 0) || act_cols != disp_cols ||
+          disp_n != 6'(job_n[job]) || disp_half != job_half[job] ||
+          disp_alpha != alpha_entry(job, hi - 1) || act_beta != beta_entry(job, hi - 1) ||
+          act_n != 6'(job_n[job]) || act_r != 3'(job_r[job]) || act_p != 3'(job_p[job]) ||
+          act_bypass_en != job[0] || act_thr != 5'(job + 3)) begin
         errors++;
-        $error("job %0d: dispatch fields or active mode wrong in half-iteration %0d", j, active_hi);
+        $error("job %0d: dispatch fields or active mode wrong in half-iteration %0d", job, hi);
       end
       for (int e = 0; e < ENGINES; e++) begin
         int w;
         w = disp_group * ENGINES + e;
-        if (disp_mask[e] != (w < job_n[j])) begin
+        if (disp_mask[e] != (w < job_n[job])) begin
           errors++;
-          $error("job %0d: group %0d has mask %b", j, disp_group, disp_mask);
+          $error("job %0d: group %0d has mask %b", job, disp_group, disp_mask);
         end
         if (disp_mask[e]) begin
-          if (half_dispatched[w]) begin
+          if (dispatched[w]) begin
             errors++;
-            $error("job %0d: word %0d dispatched twice in half-iteration %0d", j, w, active_hi);
+            $error("job %0d: word %0d dispatched twice in half-iteration %0d", job, w, hi);
           end
-          half_dispatched[w] = 1'b1;
+          dispatched[w] = 1'b1;
           event_cycle.push_back(cycle + engine_latency + e % 2);
           event_engine.push_back(e);
-          event_failed.push_back(w < half_failed(j, active_hi));
+          event_failed.push_back(w < half_failed(job, hi));
         end
       end
-      if (half_dispatched == (64'd1 << job_n[j]) - 1) job_halves_complete[j] = active_hi;
+      if (dispatched == (64'd1 << job_n[job]) - 1) job_halves_complete[job] <= hi;
       last_dispatch_cycle = cycle;
-      store_busy_count <= job_n[j];
+      store_busy_count <= job_n[job];
     end else if (store_busy_count > 0) begin
       store_busy_count <= store_busy_count - 1;
+    end
+
+    // Record writes come in submission order, and a frame end also frees the frame's sample half.
+    // The last done pulse of a drained frame comes in the cycle of its record write, so the
+    // check sees this cycle's pulses.
+    if (rst_n && dut.rec_write) begin
+      int j;
+      j = records_written;
+      if (job_loaded[j] && !job_dropped[j]) half_owner[job_half[j]] <= -1;
+      if (j == job) begin
+        if (!job_expect_abort[j] && (dispatched != (64'd1 << job_n[j]) - 1 || done_count != job_n[j])) begin
+          errors++;
+          $error("job %0d: last half-iteration ended with %0d words done", j, done_count);
+        end
+        if (done_count != $countones(dispatched)) begin
+          errors++;
+          $error("job %0d: frame ended with words in flight", j);
+        end
+        job = -1;
+      end else if (job_started[j]) begin
+        errors++;
+        $error("job %0d: record written while another frame is active", j);
+      end
+      records_written++;
     end
 
     // done pulses of the next cycle
@@ -470,32 +502,12 @@ module tb_sched;
     eng_done   <= done_next;
     eng_failed <= failed_next;
     eng_busy   <= busy_next;
-  end
 
-  // Record writes come in submission order; a frame end also frees the frame's sample half
-  int records_written = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && dut.rec_write) begin
-      int j;
-      j = records_written;
-      if (job_loaded[j] && !job_dropped[j]) half_owner[job_half[j]] = -1;
-      if (j == active_job) begin
-        if (!job_expect_abort[j] && (half_dispatched != (64'd1 << job_n[j]) - 1 || half_done_count != job_n[j])) begin
-          errors++;
-          $error("job %0d: last half-iteration ended with %0d words done", j, half_done_count);
-        end
-        if (half_done_count != $countones(half_dispatched)) begin
-          errors++;
-          $error("job %0d: frame ended with words in flight", j);
-        end
-        active_job = -1;
-      end else if (job_started[j]) begin
-        errors++;
-        $error("job %0d: record written while another frame is active", j);
-      end
-      records_written++;
-    end
+    active_job <= job;
+    active_hi <= hi;
+    half_dispatched <= dispatched;
+    half_done_count <= done_count;
+    settle_count <= settle;
   end
 
   // Output: consume the frame records in submission order, alternating halves from half 0
@@ -577,15 +589,16 @@ module tb_sched;
         rec_release_half <= out_half;
         @(posedge clk);
         rec_release <= 1'b0;
-        out_half = !out_half;
+        out_half <= !out_half;
         record_seen++;
-        jobs_recorded++;
+        jobs_recorded <= jobs_recorded + 1;
       end
     end
   end
 
   // Abort requests: a pulse from the scenario, or one that meets a decode start or a decode end
   logic abort_pulse = 1'b0;
+  int   abort_pulse_job = -1;
   int   abort_at_start_job = -1;
   int   abort_at_end_job = -1;
   wire  abort_at_start = head_valid && pop && !head_marked && queue_id[0] == abort_at_start_job;
@@ -594,16 +607,17 @@ module tb_sched;
 
   always @(posedge clk) begin
     if (abort_at_start) begin
-      job_abort_cycle[queue_id[0]] = cycle;
+      job_abort_cycle[queue_id[0]] <= cycle;
       abort_at_start_job <= -1;
     end
+    if (abort_pulse && abort_pulse_job >= 0) job_abort_cycle[abort_pulse_job] <= cycle;
     if (abort_at_end) abort_at_end_job <= -1;
   end
 
   task automatic abort_now(int active_target);
     abort_pulse <= 1'b1;
+    abort_pulse_job <= active_target;
     @(posedge clk);
-    if (active_target >= 0) job_abort_cycle[active_target] = cycle;
     abort_pulse <= 1'b0;
   endtask
 
@@ -622,6 +636,9 @@ module tb_sched;
       $error("%s: not idle after the last record", name);
     end
     $display("%0d: %s done", cycle, name);
+
+    // The next scenario defines its jobs away from the edge at which the queue samples them
+    @(negedge clk);
   endtask
 
   task automatic wait_half(int j, int h, int groups);
@@ -721,12 +738,15 @@ module tb_sched;
     // Abort with nothing to mark
     repeat (10) @(posedge clk);
     abort_pulse <= 1'b1;
-    @(posedge clk);
-    abort_pulse <= 1'b0;
+    abort_pulse_job <= -1;
+    @(negedge clk);
     if (mark_oldest || decoding) begin
       errors++;
       $error("an abort without a target had an effect");
     end
+    @(posedge clk);
+    abort_pulse <= 1'b0;
+    @(negedge clk);
     define_job(63, 3, 4, 2, 1'b1, 1);
     wait_records("abort without target");
 

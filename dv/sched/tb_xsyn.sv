@@ -106,14 +106,20 @@ module tb_xsyn;
         end
         @(posedge clk);
       end
-      wr_valid <= '0;
-      repeat ($urandom_range(0, 8)) @(posedge clk);
+
+      // Clear wr_valid only where a gap follows. Verilator can commit a second nonblocking
+      // assignment of the same time step ahead of the first, which dropped the next group's
+      // first write.
+      repeat ($urandom_range(0, 8)) begin
+        wr_valid <= '0;
+        @(posedge clk);
+      end
     end
     wr_valid <= '0;
 
     // Writes are done; zero is due XS_LAT cycles after the last one
     repeat (XS_LAT) @(posedge clk);
-    #0.1;
+    @(negedge clk);
     for (int s = 0; s < n; s++) begin
       for (int l = 1; l <= 7; l++) begin
         logic [5:0] expected = reference_syndrome(n, cols, s, l);
