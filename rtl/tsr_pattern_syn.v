@@ -109,7 +109,6 @@ module tsr_pattern_syn (
         6'd61: alpha_power = 6'h31;
         6'd62: alpha_power = 6'h21;
         6'd63: alpha_power = 6'h01;
-        default: alpha_power = 6'h01;
       endcase
     end
   endfunction
