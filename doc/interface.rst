@@ -124,16 +124,16 @@ offset      name    access  contents
 
 The unused bits of every register read as zero.
 
-=========  =====  ==========  ======================================
-MODE field bits   reset       legal values
-=========  =====  ==========  ======================================
-N          5:0    63          32 to 63
-R          10:8   7           3, 5 or 7
-P          14:12  4           3, 4 or 5
-CAP        20:16  8           1 to 16
-EARLY_STOP 24     1
-BYPASS_EN  25     0
-=========  =====  ==========  ======================================
+==========  =====  ==========  ======================================
+field       bits   reset       legal values
+==========  =====  ==========  ======================================
+N           5:0    63          32 to 63
+R           10:8   7           3, 5 or 7
+P           14:12  4           3, 4 or 5
+CAP         20:16  8           1 to 16
+EARLY_STOP  24     1
+BYPASS_EN   25     0
+==========  =====  ==========  ======================================
 
 Jobs
 ----

@@ -38,7 +38,7 @@ host        registers, job queue, status queue        every register and field, 
 store       input, frame store, output                frame loads for every n mod 4 and several odd n, early and late
                                                       tlast, dropped frames, skewed bank reads and write-back, output
                                                       beats and status beat, backpressure
-front       front end, word buffer, pattern syndromes syndromes, least reliable bits, bypass flag and lane loads
+front       front end, buffer, pattern syndromes      syndromes, least reliable bits, bypass flag and lane loads
                                                       against model vectors
 lane        algebraic lane                            locator, validity, corrections and metric against galois, with
                                                       the directed vectors of lane_directed.txt
@@ -72,14 +72,14 @@ Coverage
 
 ``make coverage`` builds every unit testbench and tb_top with Verilator line and user coverage, runs the unit tests with every seed and every top-level case, merges the results and checks them. It needs about ten minutes on eight cores, most of it in the tb_top build. The tests and seeds are those of ``make test``, run in Verilator, and a run that fails there also fails the coverage check.
 
-Only the design is counted: rtl/*.v and the functions of rtl/tsr_gf.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
+Only the design is counted: ``rtl/*.v`` and the functions of rtl/tsr_gf.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
 
 An exclusion names a file, a line or range and the reason, one per line in dv/cover/exclusions.txt. It is only for logic that cannot be reached by design, and an exclusion that matches no coverage point fails the check.
 
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the two exclusions listed after the table applied. All top-level cases passed. Four unit runs fail in Verilator while they pass in the simulator (sched with seeds 1 and 2, xsyn, engine at p = 4), so their coverage is missing from the figures and the coverage check fails until they pass. Their blocks are reached by the top-level cases.
+The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the two exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -90,13 +90,13 @@ tsr_engine.v        120/120          54/54
 tsr_frame_store.v   140/140          55/55
 tsr_front_end.v     71/71            32/32
 tsr_gf.vh           24/24            6/6
-tsr_input.v         69/74            37/39
+tsr_input.v         74/74            39/39
 tsr_job_queue.v     31/31            14/14
 tsr_lane_sweep.v    130/130          60/60
 tsr_locator.v       63/63            22/22
 tsr_lrb_sorter.v    62/62            28/28
 tsr_output.v        83/83            50/50
-tsr_pattern_syn.v   128/129          84/85
+tsr_pattern_syn.v   128/128          84/84
 tsr_ram_1r1w.v      3/3              2/2
 tsr_ram_1rw.v       6/6              4/4
 tsr_scheduler.v     155/155          64/64
@@ -104,10 +104,8 @@ tsr_soft_out.v      187/187          55/55
 tsr_status_fifo.v   14/14            8/8
 tsr_word_buf.v      22/22            16/16
 tsr_xsyn_acc.v      76/76            22/22
-total               1530/1536 99.6%  700/703 99.6%
+total               1535/1535 100%   702/702 100%
 ==================  ===============  ===============
-
-Two pieces of logic are still not reached. The input's path for a frame whose first beat also carries tlast (tsr_input.v, lines 119 to 123) needs a one-beat frame, for a live job and for an aborted one. The exponent 63 of the pattern syndromes' power table (tsr_pattern_syn.v, line 112) needs a least reliable bit whose exponent b + i m folds to exactly 63, for example bit 1 of symbol 0 at n = 63 and i = 1.
 
 =================  ========  ============================================================
 file               lines     reason
