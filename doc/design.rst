@@ -204,7 +204,7 @@ The output reads columns 4c to 4c+3 of row i at one address, 16i + c, in all fou
 Frame store
 -----------
 
-A dispatch loads the group's geometry and starts a stream of n cycles (disp_busy high). In each cycle the store works out each engine's bank and address, reads the sample half and, outside a frame's first half-iteration, the extrinsic banks, then rotates the data onto the engines and forms R_in = sat(R + floor((alpha W + 8) / 16)) per bit. The pipeline has a read stage, a RAM output stage that rotates into registers, and an R_in register. The first symbol reaches the engines four cycles after the dispatch pulse. Engines outside disp_mask see no eng_valid, and eng_first and eng_last are qualified with each engine's own eng_valid at the top level.
+A dispatch loads the group's geometry and starts a stream of n cycles. disp_busy is high for the first n - 1 of them, because every later stage keeps its own copy of the geometry, so the next dispatch can come in the stream's last cycle and groups follow each other without a gap. In each cycle the store works out each engine's bank and address, reads the sample half and, outside a frame's first half-iteration, the extrinsic banks, then rotates the data onto the engines and forms R_in = sat(R + floor((alpha W + 8) / 16)) per bit. The pipeline has a read stage, a RAM output stage that rotates into registers, and an R_in register. The first symbol reaches the engines four cycles after the dispatch pulse. Engines outside disp_mask see no eng_valid, and eng_first and eng_last are qualified with each engine's own eng_valid at the top level.
 
 The write-back is registered once in the store and then rotated onto the banks. A symbol therefore reaches the extrinsic and decision RAMs one cycle after the engine's wr_valid. The write-back uses wr_cols and wr_dec_half (act_cols and act_dec_half) for the address and the decision half. Output reads have a fixed latency of two cycles.
 
@@ -285,7 +285,7 @@ Word buffer and the DR-4 margin
 
 The word buffer has two read ports. The sweep reads entry n-1-m at degree m, two cycles ahead of the lanes, and broadcasts the six magnitudes to all 16 lanes (zero for the shortened degrees m >= n). The soft output reads entry s in stream order. Per-word side information (word index and LRB positions) is kept per slot and read by slot number, because the next word's fe_done arrives before this word's sweep ends.
 
-Three slots hold up to four live words at n = 63, so the soft output must read entry s before word w+3 overwrites it (design-review finding DR-4). With F the in_first cycle of word w and S the spacing of words, entry s of word w is written at the end of cycle F + s + 1 and read by the soft output at F + n + 94 + s (p = 3 and 4). Word w+3 writes it again at F + 3S + s + 1. At n = 63 the margin is 3S - n - 93 = 33 cycles at the engine's minimum spacing of 63, and 36 cycles at the spacing of 64 that the scheduler produces at n = 63. At p = 5 (S = 126) the read of entry s comes at F + n + 158 + 2s, and the smallest margin is 96 cycles at s = 62. The sweep reads end at F + 2n + 15, well before any overwrite.
+Three slots hold up to four live words at n = 63, so the soft output must read entry s before word w+3 overwrites it (design-review finding DR-4). With F the in_first cycle of word w and S the spacing of words, entry s of word w is written at the end of cycle F + s + 1 and read by the soft output at F + n + 94 + s (p = 3 and 4). Word w+3 writes it again at F + 3S + s + 1. At n = 63 the margin is 3S - n - 93 = 33 cycles at the spacing of 63 that the scheduler produces. At p = 5 (S = 126) the read of entry s comes at F + n + 158 + 2s, and the smallest margin is 96 cycles at s = 62. The sweep reads end at F + 2n + 15, well before any overwrite.
 
 Algebraic lane
 ~~~~~~~~~~~~~~
@@ -341,7 +341,7 @@ A frame starts when the head job is loaded, unmarked and not dropped, the record
 Dispatch
 ~~~~~~~~
 
-In RUN, group g = word_base / 4 is dispatched when words are left, the group timer has run out and the stream is idle. The timer is loaded with 62 (125 at p = 5) at each dispatch, and groups leave 63 cycles apart (126 at p = 5). The stream of a group is busy for n cycles after its dispatch. At n = 63 the stream check therefore holds each group one more cycle, and the spacing is 64. disp_mask has the engines whose word 4g + e is below n. disp_first is set in half-iteration 1, and the frame store then reads no extrinsic value.
+In RUN, group g = word_base / 4 is dispatched when words are left, the group timer has run out and the stream is idle. The timer is loaded with 62 (125 at p = 5) at each dispatch, and groups leave 63 cycles apart (126 at p = 5). The frame store reports the stream busy for n - 1 cycles after a dispatch, so at n = 63 the next group leaves right in the stream's last cycle and the spacing stays 63. disp_mask has the engines whose word 4g + e is below n. disp_first is set in half-iteration 1, and the frame store then reads no extrinsic value.
 
 Barrier and convergence
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -385,7 +385,7 @@ At k = 56 a frame is 784 reads and 294 data beats. With m_axis_tready always hig
 Host interface
 --------------
 
-tsr_apb_regs decodes the address in the setup phase into a one-hot select register. Read data and pslverr come from flops through a mux, and no path runs from s_apb_paddr to s_apb_prdata. Writes, the submit push and the STATUS pop act in the access phase. A submit checks the staged mode (n >= 32, r in 3, 5, 7, p in 3, 4, 5, cap 1 to 16) and the queue's full flag in the same cycle. The abort write becomes the registered pulse abort_req. irq is registered and follows a change of the causes one cycle later.
+tsr_apb_regs decodes the address in the setup phase into a one-hot select register. The decode runs without a reset, also during reset, and holds through an access phase that waits, so a transfer set up during reset is taken in the first cycle after it. Read data and pslverr come from flops through a mux, and no path runs from s_apb_paddr to s_apb_prdata. Writes, the submit push and the STATUS pop act in the access phase. A submit checks the staged mode (n >= 32, r in 3, 5, 7, p in 3, 4, 5, cap 1 to 16) and the queue's full flag in the same cycle. The abort write becomes the registered pulse abort_req. irq is registered and follows a change of the causes one cycle later.
 
 tsr_job_queue keeps four entries with the tag and the 168-bit mode. Frames are loaded and jobs are marked strictly oldest first. The loaded and the marked entries each form a run from the head, and the queue keeps them as two counts. The load side is the entry loaded_count places behind the head. tsr_status_fifo is an eight-word FIFO in flops.
 
@@ -398,17 +398,17 @@ A half-iteration with G = ceil(n/4) groups, group spacing S and a word latency L
 item                                                   rule                    n = 63, p = 4
 =====================================================  ======================  ============
 engine initiation interval II                          63, 126 at p = 5        63
-group spacing S as built                               max(II, n + 1)          64
+group spacing S as built                               max(II, n)              63
 groups G per half-iteration                            ceil(n / 4)             16, last with 3 words
-last dispatch after the half-iteration start           1 + (G - 1) S           961
+last dispatch after the half-iteration start           1 + (G - 1) S           946
 word latency L, dispatch to last write                 2n + 100                226
 barrier, last done to next half-iteration start        4                       4
-half-iteration                                         1 + (G-1) S + L + 4     1,191
-frame, cap 8, decode start to next decode start        8 x 1,191 + 1           9,529
+half-iteration                                         1 + (G-1) S + L + 4     1,176
+frame, cap 8, decode start to next decode start        8 x 1,176 + 1           9,409
 requirement                                                                    10,600
 =====================================================  ======================  ============
 
-The frame takes 9,529 cycles against the requirement of 10,600, a margin of 1,071 cycles. At 480 MHz that is 19.9 us per frame, or 0.95 Gbit/s of information bits for the 56 x 56 frame with four full iterations. A top-level simulation of four back-to-back frames (n = 63, r = 7, p = 4, cap 8, early stop off, no stalls on either stream) measured 9,529 cycles between decode starts and 1,191 cycles per half-iteration. Loading a frame (1,985 beats) and sending one (295 beats) overlap the decode of another frame, and with two sample halves a loaded frame waits for the running decode to end.
+The frame takes 9,409 cycles against the requirement of 10,600, a margin of 1,191 cycles. At 480 MHz that is 19.6 us per frame, or 0.96 Gbit/s of information bits for the 56 x 56 frame with four full iterations. A top-level simulation of four back-to-back frames (n = 63, r = 7, p = 4, cap 8, early stop off, no stalls on either stream) measured 9,409 cycles between decode starts (make test, case perf_throughput) and 1,176 cycles per half-iteration. Loading a frame (1,985 beats) and sending one (295 beats) overlap the decode of another frame, and with two sample halves a loaded frame waits for the running decode to end.
 
 At p = 5 the same rule with S = 126 and L = 3n + 163 gives 2,247 cycles per half-iteration at n = 63, which the simulation also showed.
 
@@ -470,9 +470,9 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
 Notes for layout
 ----------------
 
-A synthesis of the full four-engine design at the slow corner gives about 557,000 cells, 87,500 of them registers, and meets 480 MHz by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. No routed timing exists yet. Three kinds of path deserve attention on the chip:
+A synthesis of the full four-engine design at the slow corner (make synth) gives 555,973 cells, 87,553 of them registers, and meets 480 MHz with 16 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. No routed timing exists yet. Three kinds of path deserve attention on the chip:
 
-- The sweep read address of each engine is formed from act_n (mode_n - 1 - degree) and selects one of 189 word-buffer entries in the same cycle, and act_n fans out to all four engines. This is the latest path of the synthesis.
+- The sweep's valid and degree registers of each engine fan out to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
 - The input writes s_axis_tdata into the sample macros in the cycle it arrives, and s_axis_tvalid gates their chip enables. The input delay budget therefore covers a path into the macros.
 - m_axis_tready steers the output register and, through the count of kept bits, the shift of the 160-bit accumulator.
 
