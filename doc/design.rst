@@ -424,7 +424,7 @@ The block saves power in the following ways:
 - Early stop ends a frame at the first converged barrier.
 - With no job in the queue the input holds tready low and the scheduler stays in IDLE. No RAM is enabled and the engines see no input.
 
-Per frame at n = 63 (k = 56) the bank accesses are n^2 input writes, cap n^2 sample reads, (cap - 1) n^2 extrinsic reads, cap n^2 extrinsic writes, cap n^2 decision writes and 784 output reads. That is 127,792 at cap 8 and 32,536 (25.5%) for a frame that stops after two half-iterations. An engine is busy 222 cycles per word from in_first to done, and its words overlap. Engines 0 to 2 are therefore busy 15 x 64 + 222 = 1,182 cycles per half-iteration and engine 3 (15 words) 1,118. That makes 37,312 engine cycles per frame at cap 8, a count the simulation above also measured.
+Per frame at n = 63 (k = 56) the bank accesses are n^2 input writes, cap n^2 sample reads, (cap - 1) n^2 extrinsic reads, cap n^2 extrinsic writes, cap n^2 decision writes and 784 output reads. That is 127,792 at cap 8 and 32,536 (25.5%) for a frame that stops after two half-iterations. An engine is busy 222 cycles per word from in_first to done, and its words overlap. Engines 0 to 2 are therefore busy 15 x 63 + 222 = 1,167 cycles per half-iteration and engine 3 (15 words) 1,104. That makes 36,840 engine cycles per frame at cap 8, the count that make test measures in the case perf_power_fixed.
 
 Reset
 -----
