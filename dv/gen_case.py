@@ -24,7 +24,8 @@ A case is a JSON object:
               before its submit) and frame
   events      list of {"do": "abort" | "reset" | "calibrate" | "release",
               trigger, ...}, trigger one of after_beat (with optional
-              of_job), at_cycle, after_frames, after_status (words read in
+              of_job), after_phase_beat (input beats sent since the phase
+              began), at_cycle, after_frames, after_status (words read in
               the phase), after_push (words queued in the phase),
               after_out_beat or when_decoding, then an optional delay in cycles. An abort names its target
               job (null for none, "any" for unchecked) and the state the
@@ -40,7 +41,11 @@ A case is a JSON object:
   irq_final   the sticky causes expected at the end, where host lines clear
               some (default: length errors of the last phase and irq_sticky)
   random      {"jobs": N, "aborts": N, "reads": N, ...} draws jobs, frames,
-              aborts and register reads from the seed (see random_case)
+              aborts and register reads from the seed (see random_case);
+              "resets": N also draws N block resets, each a random time
+              (up to "reset_delay" cycles, default 4000) after a random
+              input beat of its phase, so it can fall while a frame loads,
+              decodes or leaves
 
 A frame is {"ebn0": dB, "seed": N, "fading": bool}, {"zero": true} or
 {"codeword": true}, with optional "tlast" (beats early when negative, late
@@ -126,7 +131,52 @@ def random_case(case):
         events.append({"do": "abort", "after_push": count, "delay": int(rng.integers(0, 3000)), "target": "any"})
     case["jobs"] = jobs
     case["events"] = events
+    if spec.get("resets", 0):
+        case["events"] = random_resets(case, spec, rng)
     return case
+
+
+def random_resets(case, spec, rng):
+    """Split the random jobs into phases and draw the resets between them.
+
+    Every phase keeps at least one job. Aborts and resets are timed from the
+    input beats of their phase, because beat counts since the start of the run
+    fall short of the frames a reset withdrew. An abort drawn after its
+    phase's reset is dropped with the phase.
+    """
+    jobs = case["jobs"]
+    resets = spec["resets"]
+    if resets >= len(jobs):
+        raise ValueError("random resets need more jobs than resets")
+    cuts = sorted(int(c) for c in rng.choice(np.arange(1, len(jobs)), resets, replace=False))
+    phase = 0
+    lengths = [0] * (resets + 1)
+    for index, job in enumerate(jobs):
+        if phase < resets and index == cuts[phase]:
+            phase += 1
+        job["phase"] = phase
+        n = job["mode"]["n"]
+        lengths[phase] += job["frame"].get("junk", 0) + (n * n + 1) // 2
+
+    timed = []
+    for _ in range(spec.get("aborts", 2)):
+        phase = int(rng.integers(0, resets + 1))
+        event = {"do": "abort", "phase": phase, "target": "any", "delay": int(rng.integers(0, 2000))}
+        timed.append((phase, int(rng.integers(0, lengths[phase])), event))
+    for phase in range(resets):
+        event = {
+            "do": "reset",
+            "phase": phase,
+            "delay": int(rng.integers(0, spec.get("reset_delay", 4000) + 1)),
+            "length": int(rng.integers(2, 25)),
+            "first": [None, "read", "write"][int(rng.integers(0, 3))],
+        }
+        timed.append((phase, int(rng.integers(0, lengths[phase])), event))
+    events = []
+    for phase, beat, event in sorted(timed, key=lambda item: (item[0], item[1])):
+        event["after_phase_beat"] = beat
+        events.append(event)
+    return events
 
 
 def job_mode(case, job):
@@ -292,7 +342,7 @@ def generate(case_path, out_dir):
             f"job {index} tag {tag} n {mode.n} r {mode.r} p {mode.p} cap {mode.cap}: hi_used {result.hi_used} "
             f"converged {int(result.converged)} failed {result.failed} len_err {int(len_err)} status {status:08x}{note}"
         )
-    job_lines = [f"{job.get('phase', 0)} {index}" for index, job in enumerate(jobs)]
+    job_lines = [f"{job.get('phase', 0)} {index} {mode.n}" for index, (job, mode) in enumerate(zip(jobs, modes))]
     prior = {}
     for index, job in enumerate(jobs):
         prior[index] = sum(1 for other in jobs[:index] if other.get("phase", 0) == job.get("phase", 0))
@@ -335,6 +385,8 @@ def generate(case_path, out_dir):
         if "after_beat" in event:
             base = beat_base[event["of_job"]] if "of_job" in event else 0
             events.append(f"WAITBEAT {base + event['after_beat']:x}")
+        if "after_phase_beat" in event:
+            events.append(f"WAITPBEAT {event['after_phase_beat']:x}")
         if "at_cycle" in event:
             events.append(f"WAITCYCLE {event['at_cycle']:x}")
         if "after_frames" in event:

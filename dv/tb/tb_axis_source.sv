@@ -89,13 +89,16 @@ module tb_axis_source (
     tb_pkg::drive_cycle[job] = tb_pkg::cycle;
   endtask
 
-  // One frame; returns 0 when a reset withdrew its first beat. Beats are
-  // driven at the falling edge and tready is sampled just after it, so the
-  // handshake seen here is the one the block sees at the next rising edge.
+  // One frame; returns 0 when a reset came before its tuser beat went out.
+  // Beats are driven at the falling edge and tready is sampled just after
+  // it, so the handshake seen here is the one the block sees at the next
+  // rising edge.
   task automatic send_frame(input int unsigned f, output bit sent);
     bit transferred;
+    bit begun;
 
-    sent = 1'b1;
+    sent  = 1'b1;
+    begun = 1'b0;
     for (int unsigned beat = 0; beat < frames[f].count; beat++) begin
       if (beat == 0 && frames[f].hold == HoldFirst) wait_release(frames[f].job);
       else if (beat == frames[f].count - 1 && frames[f].hold == HoldLast) wait_release(frames[f].job);
@@ -111,9 +114,10 @@ module tb_axis_source (
       while (!transferred) begin
         #1;
         if (m_tready === 1'b1 && rst_n) transferred = 1'b1;
-        // A reset withdraws a frame that has not begun, because the block
-        // will discard the rest of it anyway and the job is gone.
-        else if (!rst_n && beat == 0) begin
+        // A reset withdraws a frame that has not begun, junk ahead of it
+        // included, because the job is gone and its tuser beat would
+        // otherwise open the frame of a job submitted after the reset.
+        else if (!rst_n && !begun) begin
           @(negedge clk);
           m_tvalid = 1'b0;
           sent = 1'b0;
@@ -122,6 +126,7 @@ module tb_axis_source (
         @(negedge clk);
       end
       beats_sent++;
+      begun |= m_tuser;
       m_tvalid = 1'b0;
     end
   endtask

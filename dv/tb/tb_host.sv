@@ -60,6 +60,7 @@ module tb_host (
   bit status_done = 1'b0;
   bit draining = 1'b0;
   int unsigned phase_statuses = 0;
+  int unsigned phase_first_beat = 0;
   int cal_latency = -1;
   int cal_duration = -1;
   tb_rng rng;
@@ -158,6 +159,7 @@ module tb_host (
     acquire();
     phase++;
     phase_statuses = 0;
+    phase_first_beat = beats_sent;
     note($sformatf("host resets the block for %0d cycles, phase %0d", length, phase));
     reset_request = 1'b1;
     if (mode[1]) begin
@@ -458,6 +460,7 @@ module tb_host (
         "WAIT": repeat (command.arg[0]) @(negedge clk);
         "WAITCYCLE": while (tb_pkg::cycle < command.arg[0]) @(negedge clk);
         "WAITBEAT": while (beats_sent < command.arg[0] && phase == script_phase) @(negedge clk);
+        "WAITPBEAT": while (beats_sent - phase_first_beat < command.arg[0] && phase == script_phase) @(negedge clk);
         "WAITOUT": while (frames_out < command.arg[0] && phase == script_phase) @(negedge clk);
         "WAITDEC": begin
           do bus_read(AddrLevel, data, slverr); while (!data[16] && phase == script_phase);

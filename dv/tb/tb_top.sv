@@ -277,6 +277,7 @@ module tb_top;
   typedef struct {
     int phase;
     int job;
+    int n;
   } job_ref_t;
 
   typedef struct {
@@ -290,6 +291,18 @@ module tb_top;
   localparam int TargetAny = -2;
   localparam int StateAny = 9;
   localparam int StatusDepth = 8;
+  localparam int IdleAfterFrame = 1;
+  localparam int SampleBuffers = 2;
+
+  typedef enum int {
+    StallNoJob,
+    StallBuffers,
+    StallZeroFill,
+    StallIdle,
+    StallLate,
+    StallReset,
+    StallReasons
+  } stall_reason_t;
 
   job_ref_t case_jobs[$];
   abort_ref_t case_aborts[$];
@@ -310,6 +323,13 @@ module tb_top;
   bit tracker_rst_seen = 1'b0;
   int status_level = 0;
   bit tracker_loaded = 1'b0;
+  int frame_beats_seen = 0;
+  int close_edge = -1;
+  int fill_cycles = 0;
+  int unsigned gap_offers = 0;
+  bit no_job_before = 1'b0;
+  int busy_before = 0;
+  int unsigned stall_count[StallReasons];
 
   function automatic string state_name(int state);
     case (state)
@@ -330,7 +350,7 @@ module tb_top;
     fd = $fopen({case_dir, "/jobs.txt"}, "r");
     if (fd == 0) fail({"cannot open ", case_dir, "/jobs.txt"});
     else begin
-      while ($fscanf(fd, "%d %d\n", job.phase, job.job) == 2) case_jobs.push_back(job);
+      while ($fscanf(fd, "%d %d %d\n", job.phase, job.job, job.n) == 3) case_jobs.push_back(job);
       $fclose(fd);
     end
     fd = $fopen({case_dir, "/aborts.txt"}, "r");
@@ -352,6 +372,7 @@ module tb_top;
     popped = 0;
     current_job = -1;
     in_frame = 1'b0;
+    close_edge = -1;
     resolve_edge = -1;
     status_level = 0;
     foreach (started[k]) begin
@@ -365,6 +386,47 @@ module tb_top;
 
   function automatic int global_job(int local_index);
     return local_index < local_jobs.size() ? local_jobs[local_index] : MaxJobs + local_index;
+  endfunction
+
+  function automatic int full_beats(int local_index);
+    int n;
+    n = local_index < local_jobs.size() ? case_jobs[local_jobs[local_index]].n : 63;
+    return (n * n + 1) / 2;
+  endfunction
+
+  // Each stall outside a frame must have one of the causes the interface
+  // chapter lists. A sample buffer counts as busy from its frame's tlast
+  // until the decode ends, or until the pop of an aborted job that never
+  // started, whichever is later. s_axis_tready comes from a register and
+  // follows its causes one cycle later, so a stall that only the state of
+  // the cycle before explains is allowed and counted apart as late. The zero
+  // fill after an early tlast is followed by the idle cycle of every frame.
+  function automatic void check_stall(int edge_cycle, bit stalled);
+    int busy;
+    int since;
+    bit no_job;
+
+    busy = 0;
+    for (int k = 0; k < closed; k++) if (!(ended[k] || (!started[k] && popped > k))) busy++;
+    no_job = opened >= submitted;
+    since  = edge_cycle - close_edge;
+    if (stalled) begin
+      if (no_job) stall_count[StallNoJob]++;
+      else if (busy >= SampleBuffers) stall_count[StallBuffers]++;
+      else if (close_edge >= 0 && fill_cycles > 0 && since <= fill_cycles + IdleAfterFrame) stall_count[StallZeroFill]++;
+      else if (close_edge >= 0 && fill_cycles == 0 && since <= IdleAfterFrame) stall_count[StallIdle]++;
+      else if (no_job_before || busy_before >= SampleBuffers) stall_count[StallLate]++;
+      else
+        fail($sformatf(
+             "input stalled between frames with job %0d waiting, %0d sample buffers busy, %0d cycles after the last tlast (zero fill %0d)",
+             global_job(opened),
+             busy,
+             since,
+             fill_cycles
+             ));
+    end
+    no_job_before = no_job;
+    busy_before = busy;
   endfunction
 
   function automatic void resolve_abort(int edge_cycle);
@@ -433,6 +495,9 @@ module tb_top;
     end else if (!rst_n) begin
       if (tracker_rst_seen) enter_phase(tracker_phase + 1);
       tracker_rst_seen = 1'b0;
+      if (in_tvalid) stall_count[StallReset]++;
+      no_job_before = 1'b1;
+      busy_before = 0;
       decoding_seen = 1'b0;
     end else begin
       tracker_rst_seen = 1'b1;
@@ -451,6 +516,10 @@ module tb_top;
       end
       decoding_seen = u_dut.u_scheduler.decoding;
       tb_pkg::decoding_now = u_dut.u_scheduler.decoding;
+
+      // Input stalls between frames
+      if (in_tvalid && !in_frame) gap_offers++;
+      check_stall(edge_cycle, in_tvalid && !in_frame && !in_tready);
 
       // Register reads against the queue counts before this edge
       if (apb_xfer && !apb_pwrite) begin
@@ -492,9 +561,13 @@ module tb_top;
             tb_pkg::note($sformatf("frame of job %0d opens", global_job(opened)));
             opened++;
             in_frame = 1'b1;
+            frame_beats_seen = 0;
           end
         end
+        if (in_frame) frame_beats_seen++;
         if (in_frame && in_tlast) begin
+          fill_cycles = full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
+          close_edge = edge_cycle;
           closed++;
           in_frame = 1'b0;
         end
@@ -531,10 +604,19 @@ module tb_top;
       fail($sformatf("%0d expected aborts never resolved", case_aborts.size() - abort_index));
   endtask
 
+  task automatic report_stalls();
+    $display(
+        "input stalls between frames, %0d cycles with a beat offered: no job %0d, sample buffers %0d, zero fill %0d, idle after frame %0d, one cycle late %0d, reset %0d",
+        gap_offers, stall_count[StallNoJob], stall_count[StallBuffers], stall_count[StallZeroFill],
+        stall_count[StallIdle], stall_count[StallLate], stall_count[StallReset]);
+    if (frames_sent > 0 && gap_offers == 0) fail("the stall check saw no beat offered outside a frame");
+  endtask
+
   // Verdict
   task automatic finish_test();
     if (!u_host.events_done) fail("the event script did not run to its end");
     check_aborts_done();
+    report_stalls();
     $display("checked %0d output beats, %0d status words, %0d decodes with %0d extrinsic writes, at cycle %0d",
              u_scoreboard.beats_checked, statuses_read, u_w_monitor.decodes_checked, u_w_monitor.writes_checked,
              tb_pkg::cycle);
