@@ -55,7 +55,7 @@ Top-level cases
 
 A case is a JSON file in dv/tests/cases that names the jobs, their modes and frames, the stream stalls and any aborts, resets or extra register accesses. dv/gen_case.py turns it into the host script, the input beats and the expected output, status words and extrinsic dumps, all from the model. The testbench tb_top drives the block through a host model on APB, a detector model on the input stream and a page buffer model with random and long stalls on the output. The scoreboard compares every output beat and status word, and a monitor compares every extrinsic write of every engine with the model's value for that half-iteration.
 
-The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, aborts in each job state and at decode start and end, and resets while loading, decoding and outputting.
+The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows.
 
 Formal proofs
 -------------
