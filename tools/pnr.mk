@@ -1,0 +1,62 @@
+# Synthesis, layout and equivalence proof of one unit for make pnr
+PNR_CORES ?= 2
+PNR_EQ_WALL ?= 1800
+PNR_LIBS := $(ASAP7_SLOW_LIBS)
+
+pnr_work = $(abspath $(BUILD)/pnr/$(1))
+pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
+
+# $(1) unit, $(2) its work folder
+PNR_SYNTH = gatesyn --top $(1) $(foreach l,$(PNR_LIBS),--lib $(l)) \
+  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc pnr/constraint.sdc --same-polarity \
+  --threads $(PNR_CORES) --stages $(2)/eq/in/stages -o $(2)/$(1).v -f $(RTL_F)
+
+# The flow takes the netlist as it is; -o keeps its own synthesis from running again
+PNR_LAYOUT = mkdir -p $(call pnr_results,$(1)) && \
+  cp $(2)/$(1).v $(call pnr_results,$(1))/1_2_yosys.v && \
+  cp pnr/constraint.sdc $(call pnr_results,$(1))/1_2_yosys.sdc && \
+  env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath pnr/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(2) \
+    SYNTH_NETLIST_FILES=$(2)/$(1).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+    -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
+
+# Reference from the RTL, the routed netlist beside it, and the job; eqcheck wants its inputs one folder down
+PNR_EQ_REF = gatesyn ref --top $(1) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
+
+PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
+  printf '%s\n' \
+    "input_paths:" \
+    "  - ['in/ref.v', 'in/ref.v.boxes']" \
+    "  - ['in/net.v', 'in/ref.v.boxes']" \
+    "verilog_design1_top: '$(1)'" \
+    "verilog_design2_top: '$(1)'" \
+    "liberty_files: [$(subst $(space),$(comma) ,$(foreach l,$(PNR_LIBS),'$(l)'))]" \
+    "mode: replace" \
+    "golden_x: free" \
+    "coarse_cells: true" \
+    "clock: ['clk']" \
+    "hints: ['in/stages']" \
+    "threads: $(PNR_CORES)" \
+    "budget_wall_s: $(PNR_EQ_WALL)" \
+    "report_json: report.json" > $(2)/eq/job.yaml
+
+PNR_EQ = cd $(2)/eq && eqcheck --config job.yaml
+
+# One step: its log, then its exit code and seconds in status/
+pnr_step = begin=$$(date +%s); { $(3); } > $(2)/$(1).log 2>&1; echo "$$? $$(( $$(date +%s) - begin ))" > $(2)/status/$(1)
+pnr_passed = test "$$(cut -d' ' -f1 $(2)/status/$(1) 2>/dev/null)" = 0
+
+# A later step runs only where the one before it passed; the verdict line reads whatever is there
+pnr-%:
+	@rm -rf $(call pnr_work,$*); mkdir -p $(call pnr_work,$*)/eq/in $(call pnr_work,$*)/status
+	@$(call pnr_step,synth,$(call pnr_work,$*),$(call PNR_SYNTH,$*,$(call pnr_work,$*)))
+	@if $(call pnr_passed,synth,$(call pnr_work,$*)); then \
+	  $(call pnr_step,layout,$(call pnr_work,$*),$(call PNR_LAYOUT,$*,$(call pnr_work,$*))); fi
+	@$(call pnr_step,eq_ref,$(call pnr_work,$*),$(call PNR_EQ_REF,$*,$(call pnr_work,$*)))
+	@if $(call pnr_passed,layout,$(call pnr_work,$*)) && $(call pnr_passed,eq_ref,$(call pnr_work,$*)); then \
+	  $(call pnr_step,eq,$(call pnr_work,$*),$(call PNR_EQ_JOB,$*,$(call pnr_work,$*)) && $(call PNR_EQ,$*,$(call pnr_work,$*))); fi
+	@$(PYTHON) tools/pnr_result.py $* $(call pnr_work,$*) $(call pnr_results,$*) $(call pnr_work,$*)/reports/asap7/$*/base \
+	  > $(call pnr_work,$*)/result.txt; cat $(call pnr_work,$*)/result.txt
+
+comma := ,
+space := $(empty) $(empty)
