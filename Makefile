@@ -1,6 +1,7 @@
 # Tsurugi-TPC build and checks
 include tools/tools.mk
 include syn/asap7.mk
+include tools/pnr.mk
 
 SHELL := /bin/bash
 BUILD := build
@@ -86,3 +87,13 @@ synth:
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of each unit at 480 MHz, both corners, with the routed netlist proved against the RTL (see pnr/README.rst)
+PNR_UNITS ?= tsr_input tsr_apb_regs tsr_status_fifo tsr_scheduler tsr_output tsr_lrb_sorter tsr_front_end \
+  tsr_job_queue tsr_alg_lane tsr_pattern_syn tsr_soft_out tsr_xsyn_acc tsr_cand_select tsr_word_buf
+
+.PHONY: pnr
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS)); \
+	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total

@@ -1,0 +1,32 @@
+# One layout configuration for every unit; DESIGN_NAME and SYNTH_NETLIST_FILES come from the command line
+PNR_CONFIG_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+ifeq ($(strip $(DESIGN_NAME)),)
+$(error DESIGN_NAME must name the unit)
+endif
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+$(error SYNTH_NETLIST_FILES must name the unit's netlist)
+endif
+
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(PNR_CONFIG_DIR)constraint.sdc
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Hold is repaired with a margin that covers the change from global to detailed routing
+export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
+
+# Slack per corner and unrouted nets, read by make pnr
+export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_report.tcl
