@@ -6,7 +6,8 @@ Every failing test, missed target, feature not yet built and known weakness of t
 ==================================  ==============================================================
 item                                reason
 ==================================  ==============================================================
-place and route                     make pnr is not written yet, so there is no layout, no routed timing at the slow and fast corners, no equivalence check of a netlist and no gate-level simulation
+layout of the large blocks          make pnr lays out the fourteen leaf units, but not the frame store with its 80 RAM macros, the engine or the top, so their routed timing and equivalence are not checked
+gate-level simulation               the synthesized netlist has not run a top-level test, and its reset from unknown values has not been simulated
 full queue in random traffic        the random host cases wait on LEVEL before each submit, so a refused submit to a full queue is covered only by its directed case
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 ==================================  ==============================================================
