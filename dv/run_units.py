@@ -8,6 +8,8 @@ import re
 import subprocess
 import sys
 
+from run_tests import load_known_failures
+
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "units"
 TIMEOUT_S = 900
@@ -40,12 +42,6 @@ UNITS = [
 
 PASS_LINE = re.compile(r"PASSED|\b[1-9]\d* passed, 0 failed")
 FAIL_LINE = re.compile(r"FAILED|\bpassed, [1-9]\d* failed")
-
-
-def known_failures():
-    """Test names listed in the known-issues list as 'test NAME'."""
-    text = (ROOT / "doc" / "known_issues.rst").read_text()
-    return set(re.findall(r"^test (\S+)", text, re.MULTILINE))
 
 
 def copy_filelist(filelist, rtl_dir, folder):
@@ -112,7 +108,7 @@ def main():
     rtl_dir = str(pathlib.Path(args.rtl_dir).resolve()) if args.rtl_dir else None
 
     selected = [u for u in UNITS if not args.names or u[0] in args.names]
-    expected_fail = known_failures()
+    expected_fail = set(load_known_failures())
     runs = [(unit, seed) for unit in selected for seed in unit[4]]
     passed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
