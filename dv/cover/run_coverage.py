@@ -245,7 +245,7 @@ def main():
     for unit in run_units.UNITS:
         units.setdefault(unit[3], unit)
 
-    known = set(run_units.known_failures()) | set(run_tests.load_known_failures())
+    known = set(run_tests.load_known_failures())
     gate = threading.BoundedSemaphore(args.jobs)
     with concurrent.futures.ThreadPoolExecutor(len(units) + 1) as builder, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as runner:
