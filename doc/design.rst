@@ -408,7 +408,7 @@ frame, cap 8, decode start to next decode start        8 x 1,176 + 1           9
 requirement                                                                    10,600
 =====================================================  ======================  ============
 
-The frame takes 9,409 cycles against the requirement of 10,600, a margin of 1,191 cycles. At 480 MHz that is 19.6 us per frame, or 0.96 Gbit/s of information bits for the 56 x 56 frame with four full iterations. A top-level simulation of four back-to-back frames (n = 63, r = 7, p = 4, cap 8, early stop off, no stalls on either stream) measured 9,409 cycles between decode starts (make test, case perf_throughput) and 1,176 cycles per half-iteration. Loading a frame (1,985 beats) and sending one (295 beats) overlap the decode of another frame, and with two sample halves a loaded frame waits for the running decode to end.
+The frame takes 9,409 cycles against the requirement of 10,600, a margin of 1,191 cycles. At 480 MHz that is 19.6 us per frame, or 0.96 Gbit/s of information bits for the 56 x 56 frame with four full iterations. A top-level simulation of five back-to-back frames (n = 63, r = 7, p = 4, cap 8, early stop off, no stalls on either stream) measured 9,409 cycles between the decode starts of frames 2 to 5 (make test, case perf_throughput) and 1,176 cycles per half-iteration. Loading a frame (1,985 beats) and sending one (295 beats) overlap the decode of another frame, and with two sample halves a loaded frame waits for the running decode to end.
 
 At p = 5 the same rule with S = 126 and L = 3n + 163 gives 2,247 cycles per half-iteration at n = 63, which the simulation also showed.
 
@@ -424,12 +424,12 @@ The block saves power in the following ways:
 - Early stop ends a frame at the first converged barrier.
 - With no job in the queue the input holds tready low and the scheduler stays in IDLE. No RAM is enabled and the engines see no input.
 
-Per frame at n = 63 (k = 56) the bank accesses are n^2 input writes, cap n^2 sample reads, (cap - 1) n^2 extrinsic reads, cap n^2 extrinsic writes, cap n^2 decision writes and 784 output reads. That is 127,792 at cap 8 and 32,536 (25.5%) for a frame that stops after two half-iterations. An engine is busy 222 cycles per word from in_first to done, and its words overlap. Engines 0 to 2 are therefore busy 15 x 63 + 222 = 1,167 cycles per half-iteration and engine 3 (15 words) 1,104. That makes 36,840 engine cycles per frame at cap 8, the count that make test measures in the case perf_power_fixed.
+Per frame at n = 63 (k = 56) the bank accesses are n^2 input writes, cap n^2 sample reads, (cap - 1) n^2 extrinsic reads, cap n^2 extrinsic writes, cap n^2 decision writes and 784 output reads, each of which enables all four decision banks. That is 32 n^2 + 3,136 = 130,144 enables at cap 8 and 4 n^2 + 3,136 = 19,012 (14.6%) for a frame that stops after one half-iteration. make test measures the same counts, averaged over the four frames of the cases perf_power_fixed and perf_power_early, whose frames all converge in the first half-iteration. An engine is busy 222 cycles per word from in_first to done, and its words overlap. Engines 0 to 2 are therefore busy 15 x 63 + 222 = 1,167 cycles per half-iteration and engine 3 (15 words) 1,104. That makes 36,840 engine cycles per frame at cap 8, the count that make test measures in the case perf_power_fixed.
 
 Reset
 -----
 
-rst_n is synchronous and active low. Every control register is reset. Datapath registers, the word buffers, the candidate lists, the cross syndromes and the RAM contents are not, because they are written before they are read. The cross syndromes are cleared by xs_start at each half-iteration and xs_zero resets to 1. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are held low by gates on rst_n, because their flops would otherwise keep their old value through the first reset cycle. After reset the staging registers hold their specified reset values (MODE n = 63, r = 7, p = 4, cap 8, early stop on), the queue, the status FIFO and the records are empty, and the input discards beats until one carries tuser. An APB transfer whose setup phase fell in reset completes in its access phase without effect.
+rst_n is synchronous and active low. Every control register is reset. Datapath registers, the word buffers, the candidate lists, the cross syndromes and the RAM contents are not, because they are written before they are read. The cross syndromes are cleared by xs_start at each half-iteration and xs_zero resets to 1. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are held low by gates on rst_n, because their flops would otherwise keep their old value through the first reset cycle. After reset the staging registers hold their specified reset values (MODE n = 63, r = 7, p = 4, cap 8, early stop on), the queue, the status FIFO and the records are empty, and the input discards beats until one carries tuser. An APB transfer whose setup phase fell in reset waits in its access phase and is taken in the first cycle after reset.
 
 Bound checkers
 --------------

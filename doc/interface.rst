@@ -39,7 +39,7 @@ Both streams follow AXI4-Stream: a beat transfers in a cycle with tvalid and tre
 Reset
 -----
 
-The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
+The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. A frame that was partly sent on the output ends there, without its status beat. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
 
 The detector is not reset with the block and may be in the middle of a frame. After reset the input discards beats until one carries s_axis_tuser, so the tail of an old frame never pairs with a new job.
 
@@ -50,7 +50,9 @@ A frame is the n x n x 6 channel samples of one page, in row-major bit order. Sa
 
 The first beat of a frame has s_axis_tuser high and the last has s_axis_tlast high.
 
-Frames pair with jobs in submission order. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded, and a beat with s_axis_tuser opens the job's frame. Inside an open frame s_axis_tuser is ignored. The input also holds s_axis_tready low while both sample buffers are in use.
+Frames pair with jobs in submission order, and an aborted job still takes its frame. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded whatever their tlast, and a beat with s_axis_tuser opens the job's frame. Inside an open frame s_axis_tuser is ignored.
+
+The input has two sample buffers. A frame holds one from its tlast until its decode ends, or, if its job was aborted before the decode started, until the job leaves the queue. Between frames the input holds s_axis_tready low while both buffers are held.
 
 =================  ==================================================================
 event              outcome
@@ -92,15 +94,21 @@ bits     field          meaning
 14       ABORTED        the job was aborted
 15       LEN_ERR        the frame's tlast came early or late
 21:16    FAILED         words of the final half-iteration in which no test pattern was valid
-31       VALID          set in every queued status; clear only when STATUS is read empty
+31       VALID          set in every queued status, clear only when STATUS is read empty
 =======  =============  ==============================================================
 
-Every accepted job posts exactly one status, in submission order. A job aborted while decoding reports in HI_USED the half-iterations whose every word had finished when the abort took effect, CONVERGED = 0, and in FAILED the failed words of the last of those half-iterations (0 if there was none). A job aborted before its decode started reports HI_USED = 0, CONVERGED = 0 and FAILED = 0. LEN_ERR reports the length check of the job's frame in both cases, because the frame is consumed either way.
+Every accepted job posts exactly one status, in submission order, unless a reset comes first.
+
+A job aborted while decoding reports CONVERGED = 0. Its HI_USED counts the half-iterations of which every word had been dispatched when the abort was resolved. Dispatch stops there and the words in flight finish, so each counted half-iteration is complete. FAILED gives the failed words of the last counted half-iteration, or 0 if none was counted. For example, a frame with n = 63 whose abort is resolved while half-iteration 4 still has groups to dispatch reports HI_USED = 3, and one whose abort is resolved after the last group of half-iteration 4 has left reports HI_USED = 4.
+
+A job aborted before its decode started reports HI_USED = 0, CONVERGED = 0 and FAILED = 0. LEN_ERR reports the length check of the job's frame in both cases, because the frame is consumed either way.
 
 Registers
 ---------
 
-The registers are 32 bits wide at word addresses. An access to an address not listed completes with s_apb_pslverr high, reads zero and changes nothing. s_apb_pready is high in every cycle outside reset, so every access takes two cycles. s_apb_pstrb selects the bytes written in the read-write registers and in IRQ_ST. A write to SUBMIT or ABORT acts whatever s_apb_pstrb holds. Writes to read-only registers are ignored without error, and write-only registers read as zero.
+The registers are 32 bits wide at word addresses. An access to an address not listed completes with s_apb_pslverr high, reads zero and changes nothing. s_apb_pready is high in every cycle outside reset, so every access takes two cycles. Writes and the STATUS pop act at the end of the access phase. A read returns the state at the start of its access phase, so a change in the same cycle (a status push, a job leaving the queue, a cause being set) shows only in a later read.
+
+s_apb_pstrb selects the bytes written in the read-write registers and in IRQ_ST. A write to SUBMIT or ABORT acts whatever s_apb_pstrb holds. Writes to read-only registers are ignored without error, and write-only registers read as zero.
 
 ==========  ======  ======  ===========================================================
 offset      name    access  contents
@@ -111,14 +119,14 @@ offset      name    access  contents
 0x010       ALPHA0  RW      alpha entry e (e = 0 to 7) in [4e+3:4e], reset 0
 0x014       ALPHA1  RW      alpha entries 8 to 15 likewise, reset 0
 0x018       BETA0   RW      beta entry e (e = 0 to 3) in [8e+4:8e], reset 0
-0x01C       BETA1   RW      beta entries 4 to 7 likewise
-0x020       BETA2   RW      beta entries 8 to 11 likewise
-0x024       BETA3   RW      beta entries 12 to 15 likewise
-0x028       SUBMIT  WO      TAG [7:0]: submits a job with the staged mode
+0x01C       BETA1   RW      beta entries 4 to 7 likewise, reset 0
+0x020       BETA2   RW      beta entries 8 to 11 likewise, reset 0
+0x024       BETA3   RW      beta entries 12 to 15 likewise, reset 0
+0x028       SUBMIT  WO      TAG [7:0], and the write submits a job with the staged mode
 0x02C       ABORT   WO      writing 1 to bit 0 requests an abort
 0x030       STATUS  RO      reading pops the oldest status word
 0x034       LEVEL   RO      JOBS [2:0], STATUS_LEVEL [11:8], DECODING [16]
-0x038       IRQ_ST  RW1C    interrupt causes, below
+0x038       IRQ_ST  RW1C    interrupt causes, below, reset 0
 0x03C       IRQ_EN  RW      interrupt enables, same bits, reset 0
 ==========  ======  ======  ===========================================================
 
@@ -138,56 +146,62 @@ BYPASS_EN   25     0
 Jobs
 ----
 
-A write to SUBMIT copies MODE, BYPASS, the alpha and beta tables and the tag into a free entry of the four-entry job queue, so the staging registers can be rewritten at once and consecutive frames can differ. A submit is refused, with s_apb_pslverr and no other effect on the queue, when the queue is full (cause SUBMIT_OVF) or the staged mode has an illegal value (cause MODE_ERR). A submit that is refused for both reasons sets both causes. A job holds its queue entry from submission until its decode starts.
+A write to SUBMIT copies MODE, BYPASS, the alpha and beta tables and the tag into a free entry of the four-entry job queue, so the staging registers can be rewritten at once and consecutive frames can differ. A submit is refused, with s_apb_pslverr and no other effect on the queue, when the queue is full (cause SUBMIT_OVF) or the staged mode has an illegal value (cause MODE_ERR). A submit that is refused for both reasons sets both causes.
 
-LEVEL.JOBS counts the jobs that hold a queue entry, STATUS_LEVEL the queued status words (0 to 8) and DECODING is set while a frame decodes.
+A job holds its queue entry from submission until its decode starts. A job aborted before its decode started leaves the queue without decoding, once it is the oldest job and its frame has been consumed. The cycle in which it leaves is not fixed beyond that, so a host that needs a free entry reads LEVEL.JOBS.
+
+LEVEL.JOBS counts the jobs that hold a queue entry (0 to 4) and STATUS_LEVEL the queued status words (0 to 8). DECODING is set from a decode start to its end.
 
 A frame decodes once it is fully loaded, the engines are free and a decision buffer is free. Loading, decoding and output overlap, so with the output stream ready a new frame can load while the previous one decodes and the one before it leaves.
 
 Status queue
 ------------
 
-The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns a word with VALID clear and changes nothing.
+The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
 
 Abort
 -----
 
-A write of 1 to ABORT bit 0 registers an abort request, which is resolved in the next cycle. The target is the oldest job that has neither finished decoding nor already been aborted. If there is no such job, the request has no effect.
+A write of 1 to ABORT bit 0 registers an abort request, which is resolved in the cycle after the access phase. The target is the oldest job that has neither finished decoding nor already been aborted. If there is no such job, the request has no effect.
 
-==================  =================================================================================
-target state        outcome
-==================  =================================================================================
-waiting or loading  its frame is consumed from the input through tlast and dropped, and when its turn comes it posts its status with ABORTED set and HI_USED = 0
-decoding            dispatch stops, the words in flight finish, and the status reports ABORTED and the half-iterations completed
-==================  =================================================================================
+==========================  ========================================================================================
+target state                outcome
+==========================  ========================================================================================
+waiting, loading or loaded  the rest of its frame, if any, is consumed from the input through tlast and is not decoded, and in its turn the job posts its status with ABORTED set and HI_USED = 0
+decoding                    dispatch stops, the words in flight finish, and the status reports ABORTED and the completed half-iterations
+==========================  ========================================================================================
 
-An aborted job sends nothing on the output. When the resolution meets a decode start in the same cycle, the start takes effect first and the abort marks the job that has just started decoding. When it meets a decode end, the end takes effect first, the finished frame is sent normally, and the abort marks the next job.
+A loaded job has its whole frame in a sample buffer and waits for the engines or a decision buffer. An aborted job sends nothing on the output.
 
-Two abort writes resolve one after the other, so they mark two different jobs.
+When the resolution meets a decode start in the same cycle, the start takes effect first and the abort marks the job that has just started decoding, which then reports HI_USED = 0. When it meets a decode end, the end takes effect first, the finished frame is sent normally, and the abort marks the next job. Two abort writes resolve one after the other, so they mark two different jobs if two are left to mark.
 
 Interrupt
 ---------
 
-irq comes from a register. It rises in the cycle after an enabled cause is set and falls in the cycle after the last enabled cause clears.
+irq comes from a register that holds the OR of the enabled causes of the cycle before. It rises in the cycle after an enabled cause is set or a set cause is enabled, and falls in the cycle after the last enabled cause clears or is disabled.
 
-======  ============  =====================================================================
+======  ============  ===============================================================================
 bit     cause         set by
-======  ============  =====================================================================
-0       STATUS_AVAIL  the status queue is not empty; it follows the queue and ignores a write
-1       SUBMIT_OVF    a submit to a full queue; sticky, cleared by writing 1
-2       LEN_ERR       a frame whose tlast came early or late; sticky, cleared by writing 1
-3       MODE_ERR      a submit with an illegal staged mode; sticky, cleared by writing 1
-======  ============  =====================================================================
+======  ============  ===============================================================================
+0       STATUS_AVAIL  a non-empty status queue. The bit follows the queue, and a write leaves it alone.
+1       SUBMIT_OVF    a submit to a full queue. Sticky, cleared by writing 1.
+2       LEN_ERR       a frame whose tlast came early or late, also when its job was aborted. Sticky, cleared by writing 1.
+3       MODE_ERR      a submit with an illegal staged mode. Sticky, cleared by writing 1.
+======  ============  ===============================================================================
 
 Where requests meet
 -------------------
 
-=============================================  ==================================================================
-meeting                                        outcome
-=============================================  ==================================================================
-SUBMIT write and decode start in one cycle     both take effect; the freed entry is usable from the next cycle, so a full queue still refuses the write
-STATUS read and a status push in one cycle     both take effect; an empty queue with a push returns VALID clear and keeps the pushed word
-IRQ_ST write and a cause set in one cycle      the cause is set
-ABORT write and a decode start or end          as in "Abort": the start or end first
-reset and any transfer                         reset wins; nothing transfers while rst_n is low
-=============================================  ==================================================================
+================================================  ==========================================================================
+meeting                                           outcome
+================================================  ==========================================================================
+SUBMIT write and a job leaving the queue          both take effect, but the freed entry is usable only from the next cycle, so a full queue still refuses the write
+STATUS read and a status push in one cycle        both take effect, and a read of an empty queue returns zero while the pushed word stays queued
+STATUS read of a full queue, status beat waiting  the read pops the oldest word, and the beat can transfer from the next cycle
+any register read and a change in one cycle       the read returns the state before the change
+IRQ_ST write and a cause set in one cycle         the cause stays set
+ABORT resolution and a decode start or end        the start or end takes effect first, as in "Abort"
+ABORT resolution and a dispatch of a group        the order is free, and HI_USED counts that half-iteration only if all of its groups were dispatched
+a tlast beat while no frame is open               discarded like any other beat before tuser
+reset and any transfer                            reset wins and nothing transfers while rst_n is low, and an APB access waiting at the end of reset is taken in the first cycle after it
+================================================  ==========================================================================

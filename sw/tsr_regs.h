@@ -2,22 +2,22 @@
 #ifndef TSR_REGS_H
 #define TSR_REGS_H
 
-/* Register offsets */
-#define TSR_REG_ID         0x000u
-#define TSR_REG_MODE       0x004u
-#define TSR_REG_BYPASS     0x008u
-#define TSR_REG_ALPHA0     0x010u
-#define TSR_REG_ALPHA1     0x014u
-#define TSR_REG_BETA0      0x018u
-#define TSR_REG_BETA1      0x01Cu
-#define TSR_REG_BETA2      0x020u
-#define TSR_REG_BETA3      0x024u
-#define TSR_REG_SUBMIT     0x028u
-#define TSR_REG_ABORT      0x02Cu
-#define TSR_REG_STATUS     0x030u
-#define TSR_REG_LEVEL      0x034u
-#define TSR_REG_IRQ_STATUS 0x038u
-#define TSR_REG_IRQ_ENABLE 0x03Cu
+/* Register offsets and access */
+#define TSR_REG_ID         0x000u /* RO */
+#define TSR_REG_MODE       0x004u /* RW */
+#define TSR_REG_BYPASS     0x008u /* RW */
+#define TSR_REG_ALPHA0     0x010u /* RW, reset 0 */
+#define TSR_REG_ALPHA1     0x014u /* RW, reset 0 */
+#define TSR_REG_BETA0      0x018u /* RW, reset 0 */
+#define TSR_REG_BETA1      0x01Cu /* RW, reset 0 */
+#define TSR_REG_BETA2      0x020u /* RW, reset 0 */
+#define TSR_REG_BETA3      0x024u /* RW, reset 0 */
+#define TSR_REG_SUBMIT     0x028u /* WO */
+#define TSR_REG_ABORT      0x02Cu /* WO */
+#define TSR_REG_STATUS     0x030u /* RO, a read pops */
+#define TSR_REG_LEVEL      0x034u /* RO */
+#define TSR_REG_IRQ_STATUS 0x038u /* IRQ_ST, RW1C, reset 0 */
+#define TSR_REG_IRQ_ENABLE 0x03Cu /* IRQ_EN, RW, reset 0 */
 
 #define TSR_ID_VALUE 0x54535231u
 
@@ -87,7 +87,7 @@
 #define TSR_STAT_FAILED_MASK  0x003F0000u
 #define TSR_STAT_VALID        0x80000000u
 
-/* Interrupt causes, in IRQ_STATUS and IRQ_ENABLE */
+/* Interrupt causes, in IRQ_ST and IRQ_EN */
 #define TSR_IRQ_STATUS_AVAIL 0x00000001u
 #define TSR_IRQ_SUBMIT_OVF   0x00000002u
 #define TSR_IRQ_LEN_ERR      0x00000004u
