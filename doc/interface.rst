@@ -62,7 +62,7 @@ tlast late         the beats after the last one are accepted and dropped up to t
 no tlast at all    the frame stays open and the input keeps dropping beats until one carries tlast
 =================  ==================================================================
 
-After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. The input stalls only for the reasons above. It never stalls in the middle of a frame, and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register, so it rises one cycle after a job is submitted or a sample buffer is freed.
+After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. The input stalls only for the reasons above. It never stalls in the middle of a frame, and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, and one cycle after a sample buffer is freed.
 
 Output stream
 -------------
