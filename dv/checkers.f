@@ -4,3 +4,4 @@ rtl/sva/tsr_host_sva.sv
 rtl/sva/tsr_lane_sva.sv
 rtl/sva/tsr_sched_sva.sv
 rtl/sva/tsr_store_sva.sv
+rtl/sva/tsr_ram_sva.sv

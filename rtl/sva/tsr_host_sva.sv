@@ -13,75 +13,165 @@ module tsr_apb_regs_sva (
     input        s_apb_psel,
     input        s_apb_penable,
     input        s_apb_pwrite,
-    input        s_apb_pwdata_bit0,
+    input [31:0] s_apb_pwdata,
+    input [ 3:0] s_apb_pstrb,
     input        s_apb_pready,
     input [31:0] s_apb_prdata,
     input        s_apb_pslverr,
 
-    input job_push,
-    input job_full,
-    input abort_req,
-    input stat_pop,
-    input stat_empty,
-    input irq,
-
-    input [`TSR_IRQ_W-1:0] irq_status,
-    input [`TSR_IRQ_W-1:0] irq_enable_reg
+    input       job_push,
+    input [2:0] job_count,
+    input       abort_req,
+    input       stat_pop,
+    input       stat_empty,
+    input [3:0] stat_level,
+    input       len_err_event,
+    input       irq
 );
 
-  wire        access = s_apb_psel && s_apb_penable;
+  // Offsets and values of the register table, kept apart from the design's own definitions
+  localparam [11:0] REG_MODE = 12'h004;
+  localparam [11:0] REG_SUBMIT = 12'h028;
+  localparam [11:0] REG_ABORT = 12'h02C;
+  localparam [11:0] REG_STATUS = 12'h030;
+  localparam [11:0] REG_IRQ_STATUS = 12'h038;
+  localparam [11:0] REG_IRQ_ENABLE = 12'h03C;
+  localparam [31:0] MODE_RESET = 32'h0108_473F;
+  localparam [31:0] MODE_FIELDS = 32'h031F_773F;
+  localparam [2:0] JOBS = 3'd4;
+
+  // Bus phases
+  wire access = s_apb_psel && s_apb_penable;
+  wire transfer = access && s_apb_pready;
+  wire write = transfer && s_apb_pwrite;
+  wire read = transfer && !s_apb_pwrite;
   wire [11:0] offset = {s_apb_paddr[11:2], 2'b00};
-  wire        mapped = (offset <= `TSR_REG_IRQ_ENABLE) && (offset != 12'h00C);
+  wire [31:0] strobe_mask = {
+    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
+  };
 
-  // Reset
-  a_pready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready)
-  else $error("pready high in reset");
+  // Register map
+  logic mapped;
+  always_comb begin
+    case (offset)
+      12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024, 12'h028,
+      12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C:
+      mapped = 1'b1;
+      default: mapped = 1'b0;
+    endcase
+  end
 
-  a_pready_run :
-  assert property (@(posedge clk) rst_n |-> s_apb_pready)
-  else $error("pready low outside reset");
+  // Staged mode and its legality
+  logic [31:0] mode_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) mode_q <= MODE_RESET;
+    else if (write && offset == REG_MODE)
+      mode_q <= (mode_q & ~strobe_mask) | (s_apb_pwdata & strobe_mask);
+  end
 
-  a_irq_reset :
-  assert property (@(posedge clk) !rst_n |-> !irq)
-  else $error("irq high in reset");
+  wire [5:0] mode_n = mode_q[5:0];
+  wire [2:0] mode_r = mode_q[10:8];
+  wire [2:0] mode_p = mode_q[14:12];
+  wire [4:0] mode_cap = mode_q[20:16];
+  wire mode_legal = (mode_n >= 6'd32) && (mode_r inside {3'd3, 3'd5, 3'd7}) &&
+      (mode_p inside {3'd3, 3'd4, 3'd5}) && (mode_cap >= 5'd1) && (mode_cap <= 5'd16);
 
-  // APB responses
-  a_pslverr_access :
+  // Submit outcome
+  wire submit = write && offset == REG_SUBMIT;
+  wire queue_full = job_count == JOBS;
+  wire submit_taken = submit && !queue_full && mode_legal;
+  wire expected_error = !mapped || (submit && !submit_taken);
+
+  // Interrupt causes, enables and the registered line
+  logic [3:0] sticky_q;
+  logic [3:0] enable_q;
+  logic irq_q;
+  logic abort_q;
+
+  wire [3:0] cause_set = {submit && !mode_legal, len_err_event, submit && queue_full, 1'b0};
+  wire [3:0] cause_clear = (write && offset == REG_IRQ_STATUS && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
+  wire [3:0] causes = {sticky_q[3:1], stat_level != 4'd0};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_q <= 4'd0;
+      enable_q <= 4'd0;
+      irq_q <= 1'b0;
+      abort_q <= 1'b0;
+    end else begin
+      sticky_q <= ((sticky_q & ~cause_clear) | cause_set) & 4'b1110;
+      if (write && offset == REG_IRQ_ENABLE && s_apb_pstrb[0]) enable_q <= s_apb_pwdata[3:0];
+      irq_q   <= |(causes & enable_q);
+      abort_q <= write && offset == REG_ABORT && s_apb_pwdata[0];
+    end
+  end
+
+  // Transfers
+  a_reset_outputs :
+  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq)
+  else $error("pready or irq high in reset");
+
+  // The testbench releases rst_n at a clock edge, where disable iff already sees it high but the
+  // sampled values are still those of reset. Checks of outputs that are not gated by reset
+  // therefore also require the sampled rst_n.
+  a_access_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && access |-> s_apb_pready)
+  else $error("an access phase outside reset was held waiting");
+
+  // Responses
+  a_pslverr :
+  assert property (@(posedge clk) disable iff (!rst_n) transfer |-> s_apb_pslverr == expected_error)
+  else
+    $error(
+        "pslverr %b at offset %h, expected %b",
+        $sampled(
+            s_apb_pslverr
+        ),
+        $sampled(
+            offset
+        ),
+        $sampled(
+            expected_error
+        )
+    );
+
+  a_unmapped_data :
+  assert property (@(posedge clk) disable iff (!rst_n) read && !mapped |-> s_apb_prdata == 32'd0)
+  else $error("read of unmapped offset %h returned %h", $sampled(offset), $sampled(s_apb_prdata));
+
+  a_mode_read :
+  assert property (@(posedge clk) disable iff (!rst_n) read && offset == REG_MODE |-> s_apb_prdata == (mode_q & MODE_FIELDS))
+  else $error("MODE read %h, expected %h", $sampled(s_apb_prdata), $sampled(mode_q) & MODE_FIELDS);
+
+  a_irq_registers_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_apb_pslverr |-> s_apb_psel && s_apb_penable && s_apb_pready)
-  else $error("pslverr outside an access phase");
+      read && (offset == REG_IRQ_STATUS || offset == REG_IRQ_ENABLE) |->
+      s_apb_prdata == {28'd0, (offset == REG_IRQ_STATUS) ? causes : enable_q})
+  else $error("interrupt register at %h read %h", $sampled(offset), $sampled(s_apb_prdata));
 
-  a_unmapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access && !mapped |-> s_apb_pslverr && (s_apb_prdata == 32'd0))
-  else $error("unmapped access without error or with read data");
+  // Submit and abort
+  a_submit :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> job_push == submit_taken)
+  else
+    $error(
+        "job push %b, expected %b with %0d jobs queued and mode legal %b",
+        $sampled(
+            job_push
+        ),
+        $sampled(
+            submit_taken
+        ),
+        $sampled(
+            job_count
+        ),
+        $sampled(
+            mode_legal
+        )
+    );
 
-  a_mapped :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access && mapped && (offset != `TSR_REG_SUBMIT) |-> !s_apb_pslverr)
-  else $error("error on a mapped register");
-
-  // Submit
-  a_push_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_push |-> access && s_apb_pwrite && (offset == `TSR_REG_SUBMIT) && !job_full && !s_apb_pslverr)
-  else $error("job push outside an accepted submit");
-
-  a_submit_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access && s_apb_pwrite && (offset == `TSR_REG_SUBMIT) && job_full |-> s_apb_pslverr)
-  else $error("submit to a full queue accepted");
-
-  // Abort
-  a_abort_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_req |=> !abort_req)
-  else $error("abort_req longer than one cycle");
-
-  a_abort_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      access && s_apb_pwrite && (offset == `TSR_REG_ABORT) && s_apb_pwdata_bit0 |=> abort_req)
-  else $error("abort write without abort_req");
+  a_abort_request :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_req == abort_q)
+  else $error("abort_req does not follow the ABORT writes");
 
   // Status read
   a_stat_pop_empty :
@@ -90,23 +180,28 @@ module tsr_apb_regs_sva (
 
   a_status_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      access && !s_apb_pwrite && (offset == `TSR_REG_STATUS) |->
+      read && (offset == REG_STATUS) |->
       (stat_pop == !stat_empty) && (s_apb_prdata[`TSR_STAT_VALID] == !stat_empty))
   else $error("status read with wrong pop or VALID");
 
   a_status_pop_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stat_pop |-> access && !s_apb_pwrite && (offset == `TSR_REG_STATUS))
+      rst_n && stat_pop |-> read && (offset == REG_STATUS))
   else $error("status pop without a STATUS read");
 
   // Interrupt
-  a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> irq == $past(
-      |(irq_status & irq_enable_reg)
-  ))
-  else $error("irq does not follow the enabled causes");
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == irq_q)
+  else
+    $error(
+        "irq %b, expected %b from the causes and enables of the cycle before",
+        $sampled(
+            irq
+        ),
+        $sampled(
+            irq_q
+        )
+    );
 
 endmodule
 
@@ -278,18 +373,19 @@ bind tsr_apb_regs tsr_apb_regs_sva u_apb_regs_sva (
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pwrite(s_apb_pwrite),
-    .s_apb_pwdata_bit0(s_apb_pwdata[0]),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_pstrb(s_apb_pstrb),
     .s_apb_pready(s_apb_pready),
     .s_apb_prdata(s_apb_prdata),
     .s_apb_pslverr(s_apb_pslverr),
     .job_push(job_push),
-    .job_full(job_full),
+    .job_count(job_count),
     .abort_req(abort_req),
     .stat_pop(stat_pop),
     .stat_empty(stat_empty),
-    .irq(irq),
-    .irq_status(irq_status),
-    .irq_enable_reg(irq_enable_reg)
+    .stat_level(stat_level),
+    .len_err_event(len_err_event),
+    .irq(irq)
 );
 
 bind tsr_job_queue tsr_job_queue_sva u_job_queue_sva (

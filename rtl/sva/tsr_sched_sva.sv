@@ -29,9 +29,10 @@ module tsr_sched_sva #(
     input logic rec_write,
     input logic dec_half_reg,
     input logic [1:0] rec_valid_reg,
-    input logic abort_active,
-    input logic abort_start,
-    input logic abort_queue,
+    input logic [`TSR_REC_W-1:0] rec_data,
+    input logic any_unmarked,
+    input logic mark_oldest,
+    input logic act_marked_reg,
     input logic smp_load,
     input logic smp_release,
     input logic smp_release_half,
@@ -147,17 +148,70 @@ module tsr_sched_sva #(
       !rec_release || rec_valid_reg[rec_release_half])
   else $error("release of a frame record that is not valid");
 
-  // Abort resolution
-  a_abort_one_target :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {abort_active, abort_start, abort_queue}
-  ))
-  else $error("one abort request marked two jobs");
+  // Decoding job and its abort mark
+  // A start or an end in the cycle of an abort takes effect first, so the target is chosen on
+  // the state after them. Anything else goes to the oldest unmarked job of the queue.
+  logic active_q;
+  logic active_marked_q;
+  wire  active_after = frame_start || (active_q && !frame_end);
+  wire  active_marked_after = !frame_start && active_marked_q;
+  wire  abort_to_active = abort_req && active_after && !active_marked_after;
+  wire  abort_to_queue = abort_req && !abort_to_active;
 
-  a_abort_requested :
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      active_marked_q <= 1'b0;
+    end else begin
+      active_q <= active_after;
+      active_marked_q <= active_after && (active_marked_after || abort_to_active);
+    end
+  end
+
+  a_decoding_span :
+  assert property (@(posedge clk) disable iff (!rst_n) decoding == active_q)
+  else $error("DECODING does not span the frame from its start to its end");
+
+  a_abort_active :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_req || !(abort_active || abort_start || abort_queue))
-  else $error("a job was marked without an abort request");
+      active_q |-> act_marked_reg == active_marked_q)
+  else
+    $error(
+        "decoding job marked %b, expected %b from the aborts seen",
+        $sampled(
+            act_marked_reg
+        ),
+        $sampled(
+            active_marked_q
+        )
+    );
+
+  a_abort_queue_only :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_oldest |-> abort_to_queue)
+  else $error("a queued job was marked while the decoding job was the target");
+
+  a_abort_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_to_queue && any_unmarked |-> mark_oldest)
+  else $error("an abort with no decoding target left the oldest unmarked queued job alone");
+
+  a_abort_stops_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_valid |-> !active_marked_q)
+  else $error("a group was dispatched for an aborted frame");
+
+  a_abort_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end |-> rec_data[`TSR_REC_ABORT] == active_marked_q)
+  else
+    $error(
+        "frame record ABORTED %b, expected %b",
+        $sampled(
+            rec_data[`TSR_REC_ABORT]
+        ),
+        $sampled(
+            active_marked_q
+        )
+    );
 
   // Queue and sample halves
   a_pop_valid :
@@ -300,6 +354,152 @@ module tsr_top_sched_sva #(
 
 endmodule
 
+// Abort targets at the top level. We keep our own list of the jobs that have not finished
+// decoding, the decoding one and those holding a queue entry, each with its mark, and compare
+// the marks with the scheduler and the job queue in the cycle after every change.
+module tsr_top_abort_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic job_push,
+    input logic pop,
+    input logic abort_req,
+    input logic [2:0] job_count,
+    input logic frame_start,
+    input logic frame_end,
+    input logic active_marked,
+    input logic [2:0] queue_marked
+);
+
+  localparam int JOBS = `TSR_JOBS;
+
+  logic [2:0] count_q;
+  logic [JOBS-1:0] marked_q;
+  logic active_q;
+  logic active_marked_q;
+
+  logic [2:0] count_next;
+  logic [JOBS-1:0] marked_next;
+  logic active_next;
+  logic active_marked_next;
+  logic target_found;
+
+  always_comb begin
+    count_next = count_q;
+    marked_next = marked_q;
+    active_next = active_q && !frame_end;
+    active_marked_next = active_marked_q && active_next;
+    target_found = 1'b0;
+
+    // starts, ends and retirements first
+    if (pop && count_next != 3'd0) begin
+      marked_next = marked_next >> 1;
+      count_next  = count_next - 3'd1;
+    end
+    if (frame_start) begin
+      active_next = 1'b1;
+      active_marked_next = 1'b0;
+    end
+
+    // then the abort
+    if (abort_req) begin
+      if (active_next && !active_marked_next) begin
+        active_marked_next = 1'b1;
+      end else begin
+        for (int k = 0; k < JOBS; k++) begin
+          if (!target_found && k < int'(count_next) && !marked_next[k]) begin
+            marked_next[k] = 1'b1;
+            target_found   = 1'b1;
+          end
+        end
+      end
+    end
+
+    // a submit of this cycle is not yet a target
+    if (job_push && count_next < 3'(JOBS)) begin
+      marked_next[count_next[1:0]] = 1'b0;
+      count_next = count_next + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_q <= 3'd0;
+      marked_q <= '0;
+      active_q <= 1'b0;
+      active_marked_q <= 1'b0;
+    end else begin
+      count_q <= count_next;
+      marked_q <= marked_next;
+      active_q <= active_next;
+      active_marked_q <= active_marked_next;
+    end
+  end
+
+  // The queue marks oldest first, so its marked jobs are a run from the head
+  logic queue_marks_match;
+  always_comb begin
+    queue_marks_match = 1'b1;
+    for (int k = 0; k < JOBS; k++) begin
+      if (k < int'(count_q) && marked_q[k] != (k < int'(queue_marked))) queue_marks_match = 1'b0;
+    end
+  end
+
+  // Entering and leaving the queue
+  a_submit_room :
+  assert property (@(posedge clk) disable iff (!rst_n) job_push |-> count_q < 3'(JOBS))
+  else $error("a submit was taken while four jobs held the queue");
+
+  a_start_unmarked :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !marked_q[0])
+  else $error("an aborted job started decoding");
+
+  a_retire_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) pop && !frame_start |-> marked_q[0])
+  else $error("a job that was not aborted left the queue without decoding");
+
+  a_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) job_count == count_q)
+  else $error("LEVEL.JOBS is %0d, %0d jobs expected", $sampled(job_count), $sampled(count_q));
+
+  // Marks
+  a_abort_decoding_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_q |-> active_marked == active_marked_q)
+  else
+    $error(
+        "decoding job marked %b, expected %b", $sampled(active_marked), $sampled(active_marked_q)
+    );
+
+  a_abort_queued_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_marks_match)
+  else
+    $error(
+        "%0d of %0d queued jobs marked, expected marks %b, bit 0 the oldest",
+        $sampled(
+            queue_marked
+        ),
+        $sampled(
+            count_q
+        ),
+        $sampled(
+            marked_q
+        )
+    );
+
+endmodule
+
 bind tsr_scheduler tsr_sched_sva #(.ENGINES(ENGINES)) u_sched_sva (.*);
 bind tsr_xsyn_acc tsr_xsyn_sva #(.ENGINES(ENGINES)) u_xsyn_sva (.*);
 bind tsr_top tsr_top_sched_sva #(.ENGINES(ENGINES)) u_top_sched_sva (.*);
+bind tsr_top tsr_top_abort_sva u_top_abort_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .job_push(job_push),
+    .pop(pop),
+    .abort_req(abort_req),
+    .job_count(job_count),
+    .frame_start(u_scheduler.frame_start),
+    .frame_end(u_scheduler.frame_end),
+    .active_marked(u_scheduler.act_marked_reg),
+    .queue_marked(u_job_queue.marked_count_reg)
+);
