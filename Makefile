@@ -2,6 +2,7 @@
 include tools/tools.mk
 include syn/asap7.mk
 include tools/pnr.mk
+include tools/gatesim.mk
 
 SHELL := /bin/bash
 BUILD := build
@@ -97,3 +98,21 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
 	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS)); \
 	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
+
+# Gate-level simulation of the synthesized netlist: reset from X and one top-level case (see dv/gate)
+GATESIM_DIR := $(BUILD)/gatesim
+GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
+GATESIM_CASES ?= p4_n63_r7
+SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) syn/tsr_top.sdc
+
+$(GATESIM_NETLIST): $(SYNTH_SOURCES)
+	@mkdir -p $(@D)
+	$(call SYNTH_RUN,$(TOP),$(RTL_F),syn/tsr_top.sdc,$@,ENGINES=4) > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
+
+# A synthesis failure leaves no netlist, and the runner then fails every run.
+.PHONY: gatesim
+gatesim:
+	-@$(MAKE) --no-print-directory $(GATESIM_NETLIST)
+	@$(PYTHON) dv/gate/run_gatesim.py --netlist $(GATESIM_NETLIST) --cell-models '$(GATESIM_CELL_MODELS)' \
+	  --build-template '$(GATESIM_BUILD_TEMPLATE)' --sim-template '$(GATESIM_SIM_TEMPLATE)' \
+	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES)

@@ -38,6 +38,7 @@ UNITS = [
      ["dv/engine/engine.f"], "tb_engine", [3], "+vectors={dir}/vectors.txt"),
     ("sched", None, ["dv/sched/sched.f"], "tb_sched", [1, 2], "+seed={seed}"),
     ("xsyn", None, ["dv/sched/xsyn.f"], "tb_xsyn", [1], "+seed={seed}"),
+    ("reset_x", None, ["rtl/tsr.f", "dv/macros.f", "dv/checkers.f", "dv/gate/tb_reset_x.f"], "tb_reset_x", [1], ""),
 ]
 
 PASS_LINE = re.compile(r"PASSED|\b[1-9]\d* passed, 0 failed")

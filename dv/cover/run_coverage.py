@@ -27,6 +27,9 @@ BUILD_TIMEOUT_S = 3600
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
              "-Wno-fatal", "-Wno-lint", "-Wno-style"]
 
+# The reset test checks for unknown values, which a two-state build cannot hold
+FOUR_STATE_ONLY = {"reset_x"}
+
 # Decision arms of Verilator's line coverage, counted as branches
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
@@ -242,7 +245,8 @@ def main():
         return 1
 
     units = {}
-    for unit in run_units.UNITS:
+    coverage_units = [unit for unit in run_units.UNITS if unit[0] not in FOUR_STATE_ONLY]
+    for unit in coverage_units:
         units.setdefault(unit[3], unit)
 
     known = set(run_tests.load_known_failures())
@@ -253,7 +257,7 @@ def main():
         unit_builds = {top: builder.submit(build_binary, top, unit[2], top, [], 2)
                        for top, unit in units.items()}
         runs = []
-        for unit in run_units.UNITS:
+        for unit in coverage_units:
             for seed in unit[4][:1] if args.smoke else unit[4]:
                 runs.append(runner.submit(run_unit, unit, seed, unit_builds[unit[3]], gate))
         for name, case in cases.items():

@@ -132,6 +132,7 @@ module tb_perf_monitor #(
 
 endmodule
 
+`ifndef TSR_GATE
 bind tsr_top tb_perf_monitor #(
     .ENGINES(ENGINES)
 ) u_perf_monitor (
@@ -153,3 +154,4 @@ bind tsr_top tb_perf_monitor #(
     .out_tlast(m_axis_tlast),
     .out_tuser(m_axis_tuser)
 );
+`endif

@@ -230,6 +230,9 @@ module tb_top;
       .status_done(status_done)
   );
 
+  // The probes below and in the job tracker reach inside the RTL, so the
+  // gate-level build leaves them out.
+`ifndef TSR_GATE
   tb_w_monitor #(
       .ENGINES(ENGINES)
   ) u_w_monitor (
@@ -247,6 +250,7 @@ module tb_top;
       .xs_start(u_dut.u_scheduler.xs_start),
       .decoding(u_dut.u_scheduler.decoding)
   );
+`endif
 
   // Port rules around reset and the input stream
   logic frame_open = 1'b0;
@@ -480,6 +484,7 @@ module tb_top;
   assign apb_xfer = rst_n && apb_psel && apb_penable && apb_pready;
   assign status_beat = out_tvalid && out_tready && out_tlast && out_tuser;
 
+`ifndef TSR_GATE
   always @(posedge clk) begin
     int unsigned edge_cycle;
     bit push;
@@ -590,7 +595,7 @@ module tb_top;
       push = u_dut.u_status_fifo.push;
       read_status = apb_xfer && !apb_pwrite && apb_paddr[11:2] == 10'h00C;
       if (status_beat && !push) fail("a status beat transferred without queueing its status word");
-      if (status_beat && status_level >= StatusDepth && !read_status)
+      if (status_beat && status_level >= StatusDepth)
         fail("a status beat transferred while the status queue was full");
       if (out_tvalid && out_tready) tb_pkg::out_beats++;
       if (push) tb_pkg::status_pushes++;
@@ -598,6 +603,7 @@ module tb_top;
       if (status_level > StatusDepth) fail("status queue model went past eight words");
     end
   end
+`endif
 
   task automatic check_aborts_done();
     if (abort_index < case_aborts.size() && case_aborts[abort_index].phase == tracker_phase)
@@ -615,11 +621,16 @@ module tb_top;
   // Verdict
   task automatic finish_test();
     if (!u_host.events_done) fail("the event script did not run to its end");
+`ifdef TSR_GATE
+    $display("checked %0d output beats and %0d status words, at cycle %0d", u_scoreboard.beats_checked, statuses_read,
+             tb_pkg::cycle);
+`else
     check_aborts_done();
     report_stalls();
     $display("checked %0d output beats, %0d status words, %0d decodes with %0d extrinsic writes, at cycle %0d",
              u_scoreboard.beats_checked, statuses_read, u_w_monitor.decodes_checked, u_w_monitor.writes_checked,
              tb_pkg::cycle);
+`endif
     if (error_count == 0) $display("TEST PASSED %s", test_name);
     else begin
       $display("TEST FAILED %s: %s", test_name, first_error);
@@ -637,7 +648,9 @@ module tb_top;
     fork
       begin
         wait (host_done);
+`ifndef TSR_GATE
         u_w_monitor.finish();
+`endif
       end
       begin
         while (tb_pkg::cycle < watchdog) @(posedge clk);

@@ -1,0 +1,164 @@
+#!/usr/bin/env python3
+"""Runs the reset-from-X testbench and top-level cases on the synthesized netlist."""
+
+import argparse
+import json
+import os
+import re
+import shlex
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+from run_tests import CASES, ROOT, run_logged  # noqa: E402
+
+GATE_DEFINE = "TSR_GATE"
+NETLIST_TOP = "tsr_top_netlist"
+TOP_HEADER = re.compile(r"^module tsr_top\b")
+WRAPPER = "dv/gate/tsr_top_gate.v"
+RESET_TEST = "reset_x"
+RESET_FILES = ["dv/macros.f", "dv/gate/tb_reset_x.f"]
+TOP_FILES = ["dv/macros.f", "dv/tb/tb.f"]
+GEN_TIMEOUT = 900
+
+
+def fill(template, filelist_opt, file_lists, top, seed, plusargs):
+    files = " ".join(f"{filelist_opt} {path}" for path in file_lists)
+    text = template.replace("{files}", files).replace("{top}", top).replace("{seed}", str(seed))
+    return shlex.split(text.replace("{args}", " ".join(plusargs)))
+
+
+def rename_netlist(netlist, folder):
+    """Copy of the netlist whose top is renamed, so that the wrapper can take the RTL's name."""
+    copy = os.path.join(folder, NETLIST_TOP + ".v")
+    renamed = 0
+    with open(netlist) as source, open(copy, "w") as target:
+        for line in source:
+            if not renamed and TOP_HEADER.match(line):
+                line = TOP_HEADER.sub(f"module {NETLIST_TOP}", line, count=1)
+                renamed = 1
+            target.write(line)
+    if not renamed:
+        raise RuntimeError(f"no module tsr_top in {netlist}")
+    return copy
+
+
+def write_netlist_list(args, folder):
+    """File list of the netlist, its wrapper, the cell models and the define that guards the RTL probes."""
+    path = os.path.join(folder, "netlist.f")
+    lines = [f"+define+{GATE_DEFINE}", rename_netlist(args.netlist, folder), os.path.join(ROOT, WRAPPER)]
+    lines += [os.path.abspath(model) for model in args.cell_models.split()]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path
+
+
+def build_and_run(args, netlist_list, file_lists, top, seed, plusargs, folder, name):
+    """Build check, then the run; returns (passed, reason, build seconds, run seconds)."""
+    lists = [netlist_list] + file_lists
+    build_log = os.path.join(folder, "build.log")
+    command = fill(args.build_template, args.filelist_opt, lists, top, seed, [])
+    code, build_seconds = run_logged(command, build_log, timeout=args.timeout)
+    if code is None:
+        return False, f"build timed out after {args.timeout} s", build_seconds, 0.0
+    if code != 0:
+        return False, f"cannot build, exit code {code} ({os.path.relpath(build_log, ROOT)})", build_seconds, 0.0
+
+    sim_log = os.path.join(folder, "sim.log")
+    command = fill(args.sim_template, args.filelist_opt, lists, top, seed, plusargs)
+    code, run_seconds = run_logged(command, sim_log, timeout=args.timeout)
+    with open(sim_log, errors="replace") as handle:
+        log = handle.read()
+    passed = re.search(rf"^TEST PASSED {re.escape(name)}\s*$", log, re.M)
+    failed = re.search(rf"^TEST FAILED {re.escape(name)}: (.*)$", log, re.M)
+    where = os.path.relpath(sim_log, ROOT)
+    if code is None:
+        return False, f"time-out after {args.timeout} s ({where})", build_seconds, run_seconds
+    if failed:
+        return False, f"{failed.group(1).strip()} ({where})", build_seconds, run_seconds
+    if not passed:
+        return False, f"no verdict line, exit code {code} ({where})", build_seconds, run_seconds
+    if code != 0:
+        return False, f"verdict PASSED but exit code {code} ({where})", build_seconds, run_seconds
+    return True, "", build_seconds, run_seconds
+
+
+def run_reset(args, netlist_list, build):
+    folder = os.path.join(build, RESET_TEST)
+    os.makedirs(folder, exist_ok=True)
+    return build_and_run(args, netlist_list, RESET_FILES, "tb_reset_x", 1, [], folder, RESET_TEST)
+
+
+def run_case(args, netlist_list, build, name):
+    case_file = os.path.join(ROOT, CASES, name + ".json")
+    if not os.path.exists(case_file):
+        return False, f"no case file {os.path.relpath(case_file, ROOT)}", 0.0, 0.0
+    with open(case_file) as handle:
+        case = json.load(handle)
+
+    folder = os.path.join(build, "tests", name)
+    os.makedirs(folder, exist_ok=True)
+    command = [sys.executable, os.path.join("dv", "gen_case.py"), case_file, "--out", folder]
+    code, _ = run_logged(command, os.path.join(folder, "gen.log"), timeout=GEN_TIMEOUT)
+    if code != 0:
+        return False, "case generation failed or timed out (gen.log)", 0.0, 0.0
+
+    seed = case.get("seed", 1)
+    plusargs = [f"+case={folder}", f"+seed={seed}"]
+    return build_and_run(args, netlist_list, TOP_FILES, "tb_top", seed, plusargs, folder, name)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("cases", nargs="+", help="top-level cases to run on the netlist")
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--cell-models", required=True, help="the cell library's simulation models, space-separated")
+    parser.add_argument("--build-template", required=True, help="the simulator's build check, with {files} and {top}")
+    parser.add_argument("--sim-template", required=True, help="simulator command with {files}, {top}, {seed}, {args}")
+    parser.add_argument("--filelist-opt", default="-f")
+    parser.add_argument("--build-dir", default=os.path.join("build", "gatesim"))
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and per run")
+    # A value that starts with a dash would be taken for an option, so it is joined first.
+    argv = sys.argv[1:]
+    for index in range(len(argv) - 1):
+        if argv[index] == "--filelist-opt":
+            argv[index : index + 2] = [f"--filelist-opt={argv[index + 1]}"]
+            break
+    args = parser.parse_args(argv)
+
+    build = os.path.join(ROOT, args.build_dir)
+    os.makedirs(build, exist_ok=True)
+    runs = [RESET_TEST] + args.cases
+    results = {}
+    missing = [path for path in [args.netlist] + args.cell_models.split() if not os.path.isfile(path)]
+    netlist_list = None
+    problem = f"missing {' '.join(missing)}" if missing else ""
+    if not missing:
+        try:
+            netlist_list = write_netlist_list(args, build)
+        except (OSError, RuntimeError) as error:
+            problem = f"cannot prepare the netlist: {error}"
+
+    for name in runs:
+        if not netlist_list:
+            results[name] = (False, problem, 0.0, 0.0)
+            continue
+        try:
+            if name == RESET_TEST:
+                results[name] = run_reset(args, netlist_list, build)
+            else:
+                results[name] = run_case(args, netlist_list, build, name)
+        except Exception as error:  # a runner fault fails the run, never skips it
+            results[name] = (False, f"runner error: {error}", 0.0, 0.0)
+
+    passed = 0
+    for name in runs:
+        ok, reason, build_seconds, run_seconds = results[name]
+        passed += ok
+        times = f"build {build_seconds:.0f} s, run {run_seconds:.0f} s"
+        print(f"{'PASS' if ok else 'FAIL'} {name} on the netlist ({times}){'' if ok else ': ' + reason}", flush=True)
+    print(f"gatesim: {passed} passed, {len(runs) - passed} failed")
+    return 0 if passed == len(runs) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
