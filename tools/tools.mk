@@ -18,3 +18,6 @@ SYNTH_RUN = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS
   $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc $(3) --same-polarity --threads $(JOBS) \
   $(foreach g,$(5),-G $(g)) -o $(4) -f $(2)
 SYNTH_REPORT = grep -E "FLOW-04[06]" $(1)
+
+# simulator options for a random register state of the design at time zero: {seed} {module}
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
