@@ -57,6 +57,12 @@ A case is a JSON file in dv/tests/cases that names the jobs, their modes and fra
 
 The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows.
 
+In some random cases (host_random_nowait_*) the host submits without reading LEVEL first, so submits meet a full job queue at random times. The host expects a refusal exactly when the job tracker counts four queued jobs before the edge of the transfer, so a job that leaves the queue in that cycle does not make room yet, and it checks SUBMIT_OVF after every burst of attempts. A refused job is offered again until it is taken, so every job still posts one status, and a case that saw no refusal fails.
+
+The sweep cases (host_random_sweep_*) draw each job's whole mode from the legal ranges: n from 32 to 63, every r and p, caps from 1 to 16, early stop and bypass on or off, a bypass threshold within one of a word minimum of the frame, and random alpha and beta tables. ``dv/run_tests.py --sweep N``, with the simulator options that ``make test-top`` passes, runs them again with N further seeds each, which is too long for CI.
+
+The init_random_* cases start the block from random register contents instead of X, with p = 3, 4 and 5, early stop on and off, and an abort and a reset in one of them. The simulator's option for this is kept with the tool settings. The testbench fails such a case if the state is still X before the first clock edge.
+
 Formal proofs
 -------------
 

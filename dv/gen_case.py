@@ -21,7 +21,9 @@ A case is a JSON object:
   jobs        list of jobs in submission order, each with tag, optional
               mode overrides, optional phase (count of block resets before
               it is submitted), optional host (script lines run just
-              before its submit) and frame
+              before its submit), optional nowait (true: submit without
+              reading LEVEL, and after a refusal check it and try again)
+              and frame
   events      list of {"do": "abort" | "reset" | "calibrate" | "release",
               trigger, ...}, trigger one of after_beat (with optional
               of_job), after_phase_beat (input beats sent since the phase
@@ -45,7 +47,13 @@ A case is a JSON object:
               "resets": N also draws N block resets, each a random time
               (up to "reset_delay" cycles, default 4000) after a random
               input beat of its phase, so it can fall while a frame loads,
-              decodes or leaves
+              decodes or leaves; "nowait": F submits that share of the jobs
+              without reading LEVEL first, so some meet a full queue;
+              "modes": "sweep" draws every field of each job's mode from
+              its whole legal range instead of the small fixed set
+  refused_min the fewest refused submits the run must see (set by "nowait")
+  random_init seed of a random register state before the first reset; the
+              runner passes it to the simulator
 
 A frame is {"ebn0": dB, "seed": N, "fading": bool}, {"zero": true} or
 {"codeword": true}, with optional "tlast" (beats early when negative, late
@@ -90,23 +98,59 @@ BEAT_MASK = (1 << 64) - 1
 ABORT_STATES = {"none": 0, "wait": 1, "load": 2, "loaded": 3, "decode": 4, "any": 9}
 HOLDS = {None: 0, "first": 1, "last": 2}
 RANDOM_MODES = [(32, 3, 3), (33, 3, 4), (35, 5, 3), (40, 5, 3), (45, 3, 5), (36, 7, 3)]
+SWEEP_EBN0 = [4.0, 5.0, 6.0, 7.0, 9.0]
+
+
+def sweep_job(case, index, rng):
+    """A mode drawn from the whole legal range, and its frame.
+
+    The bypass threshold is one of the frame's own word minima of |R_in| in
+    the first half-iteration, moved by at most one, so that some words fall
+    just above and some just below it.
+    """
+    n = int(rng.integers(32, 64))
+    r = int(rng.choice([3, 5, 7]))
+    mode = {
+        "n": n,
+        "r": r,
+        "p": int(rng.choice([3, 4, 5])),
+        "cap": int(rng.integers(1, 17)),
+        "early_stop": bool(rng.integers(0, 2)),
+        "bypass_en": bool(rng.integers(0, 2)),
+        "alpha": [int(value) for value in rng.integers(0, 16, 16)],
+        "beta": [int(value) for value in rng.integers(0, 32, 16)],
+    }
+    frame = {"ebn0": float(rng.choice(SWEEP_EBN0)), "seed": case["seed"] * 1000 + index}
+    samples = tsr_channel.random_frame(frame["seed"], n, r, frame["ebn0"]).samples
+    reliability = np.abs(samples)
+    minima = np.concatenate([reliability.min(axis=(1, 2)), reliability.min(axis=(0, 2))])
+    mode["bypass_thr"] = int(np.clip(rng.choice(minima) + rng.integers(-1, 2), 0, 31))
+    return mode, frame
 
 
 def random_case(case):
     """Expand a "random" block into jobs, events and host lines.
 
-    Every job gets a random mode from a small fast set, a random frame and a
-    random tag. Aborts land a random time after a random number of status
-    words, with their outcome left to the testbench's job tracker, and register reads, STATUS polls and interrupt
-    enable changes are spread between the submits.
+    Every job gets a random mode from a small fast set (or, for a sweep, from
+    the whole legal range), a random frame and a random tag. Aborts land a
+    random time after a random number of status words, with their outcome
+    left to the testbench's job tracker, and register reads, STATUS polls and
+    interrupt enable changes are spread between the submits.
     """
     spec = case["random"]
     rng = np.random.default_rng(case["seed"] + 7919)
+    modes = spec.get("modes", "fixed")
+    if modes not in ("fixed", "sweep"):
+        raise ValueError(f"unknown random modes {modes}")
+    nowait = spec.get("nowait", 0)
     jobs = []
     for index in range(spec.get("jobs", 8)):
-        n, r, p = RANDOM_MODES[int(rng.integers(0, len(RANDOM_MODES)))]
-        mode = {"n": n, "r": r, "p": p, "cap": int(rng.integers(1, 4)), "early_stop": bool(rng.integers(0, 4) != 0)}
-        frame = {"ebn0": float(rng.choice([4.5, 5.5, 6.5, 8.0]))}
+        if modes == "sweep":
+            mode, frame = sweep_job(case, index, rng)
+        else:
+            n, r, p = RANDOM_MODES[int(rng.integers(0, len(RANDOM_MODES)))]
+            mode = {"n": n, "r": r, "p": p, "cap": int(rng.integers(1, 4)), "early_stop": bool(rng.integers(0, 4) != 0)}
+            frame = {"ebn0": float(rng.choice([4.5, 5.5, 6.5, 8.0]))}
         if rng.integers(0, 4) == 0:
             frame["junk"] = int(rng.integers(1, 5))
         job = {"tag": int(rng.integers(0, 256)), "mode": mode, "frame": frame}
@@ -125,12 +169,16 @@ def random_case(case):
             else:
                 lines.append(f"WAIT {int(rng.integers(1, 300)):x}")
         job["host"] = lines
+        if nowait and rng.random() < nowait:
+            job["nowait"] = True
         jobs.append(job)
     events = []
     for count in sorted(int(c) for c in rng.integers(0, len(jobs) - 1, spec.get("aborts", 2))):
         events.append({"do": "abort", "after_push": count, "delay": int(rng.integers(0, 3000)), "target": "any"})
     case["jobs"] = jobs
     case["events"] = events
+    if nowait:
+        case.setdefault("refused_min", 1)
     if spec.get("resets", 0):
         case["events"] = random_resets(case, spec, rng)
     return case
@@ -363,7 +411,7 @@ def generate(case_path, out_dir):
             host += job.get("host", [])
             for register, value in mode.registers().items():
                 host.append(f"W {REGISTERS[register]:x} {value:x}")
-            host.append(f"SUBMIT {job['tag'] & 0xFF:x}")
+            host.append(f"{'SUBMITN' if job.get('nowait') else 'SUBMIT'} {job['tag'] & 0xFF:x}")
     host += case.get("host", {}).get("after", [])
     final_sticky = case.get("irq_final", sticky[phases[-1]] | case.get("irq_sticky", 0))
     host += [
@@ -375,8 +423,10 @@ def generate(case_path, out_dir):
         f"W {ADDR_IRQ_STATUS:x} f",
         f"R {ADDR_IRQ_STATUS:x} 0 f",
         "IRQPIN 0",
-        "END",
     ]
+    if case.get("refused_min"):
+        host.append(f"REFUSED {case['refused_min']:x}")
+    host.append("END")
 
     # Event script
     events = []

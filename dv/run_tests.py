@@ -6,6 +6,14 @@ simulated with tb_top. The simulator comes from the caller, either as a
 command prefix (--sim-cmd) or as a template with {files}, {top}, {seed} and
 {args} (--sim-template). With --verilator the testbench is built once with
 Verilator and every case runs on that binary.
+
+A case with "random_init" starts the block from random register contents.
+The simulator's option for that is a template with {seed} and {module}
+(--random-init), by default the SIM_RANDOM_INIT line of the tool settings.
+Verilator randomizes every run and only takes the seed from the case.
+
+--sweep N runs each mode-sweep case (a "random" block with "modes": "sweep")
+with N further seeds, which is too long for CI.
 """
 
 import argparse
@@ -22,7 +30,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES = os.path.join("dv", "tests", "cases")
 KNOWN_ISSUES = os.path.join("doc", "known_issues.rst")
 FILE_LISTS = ["rtl/tsr.f", "dv/macros.f", "dv/checkers.f", "dv/tb/tb.f"]
+TOOL_SETTINGS = os.path.join("tools", "tools.mk")
 TOP = "tb_top"
+DUT = "tsr_top"
 TESTS_DIR = os.path.join("build", "tests")
 VERILATOR_DIR = os.path.join("build", "tb", "verilator")
 DEFAULT_ENGINES = 4
@@ -57,6 +67,39 @@ def load_cases(names, smoke):
     return cases
 
 
+def tool_setting(name):
+    """A simple variable of the tool settings, or None when it is not set there."""
+    path = os.path.join(ROOT, TOOL_SETTINGS)
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(rf"{name}\s*:?=\s*(.*?)\s*$", line)
+            if match:
+                return match.group(1)
+    return None
+
+
+def sweep_cases(cases, seeds):
+    """Copies of the mode-sweep cases with new seeds, each with its own case file."""
+    swept = {}
+    for name, case in cases.items():
+        if case.get("random", {}).get("modes") != "sweep":
+            continue
+        for index in range(1, seeds + 1):
+            variant = json.loads(json.dumps(case))
+            variant["seed"] = case.get("seed", 1) * 100 + index
+            variant_name = f"{name}_seed{variant['seed']}"
+            folder = os.path.join(ROOT, TESTS_DIR, variant_name)
+            os.makedirs(folder, exist_ok=True)
+            variant_file = os.path.join(TESTS_DIR, variant_name, variant_name + ".json")
+            with open(os.path.join(ROOT, variant_file), "w") as handle:
+                json.dump(variant, handle, indent=2)
+            variant["case_file"] = variant_file
+            swept[variant_name] = variant
+    return swept
+
+
 def run_logged(command, log_path, timeout, cwd=ROOT):
     """Run a command into a log file; returns (exit code or None on time-out, seconds)."""
     started = time.time()
@@ -81,14 +124,24 @@ def simulator_command(args, case, out_dir):
     plusargs = [f"+case={out_dir}", f"+seed={seed}"]
     engines = case.get("engines", DEFAULT_ENGINES)
     params = [f"-GENGINES={engines}"] if engines != DEFAULT_ENGINES else []
+    init_seed = case.get("random_init")
+    if init_seed is not None:
+        plusargs.append(f"+random_init={init_seed}")
     if args.verilator:
         binary = os.path.join(VERILATOR_DIR, f"V{TOP}_{engines}")
         # Random initial values, so that no test passes on state that reset never set
-        return [binary] + plusargs + [f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        state_seed = seed if init_seed is None else str(init_seed)
+        return [binary] + plusargs + [f"+verilator+seed+{state_seed}", "+verilator+rand+reset+2"]
+    if init_seed is not None:
+        template = getattr(args, "random_init", None)
+        if not template:
+            raise RuntimeError(f"the case asks for a random start state, but no --random-init option is known "
+                               f"(SIM_RANDOM_INIT in {TOOL_SETTINGS})")
+        params += shlex.split(template.replace("{seed}", str(init_seed)).replace("{module}", DUT))
     if args.sim_template:
         files = " ".join(f"{args.filelist_opt} {path}" for path in FILE_LISTS)
         text = args.sim_template.replace("{files}", files).replace("{top}", TOP).replace("{seed}", seed)
-        text = text.replace("{args}", " ".join(params + plusargs))
+        text = text.replace("{args}", " ".join(shlex.quote(part) for part in params + plusargs))
         return shlex.split(text)
     command = shlex.split(args.sim_cmd)
     for path in FILE_LISTS:
@@ -116,7 +169,7 @@ def build_verilator(engine_counts, jobs):
 def run_case(args, name, case):
     out_dir = os.path.join(TESTS_DIR, name)
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
-    case_file = os.path.join(CASES, name + ".json")
+    case_file = case.get("case_file", os.path.join(CASES, name + ".json"))
 
     code, _ = run_logged([sys.executable, os.path.join("dv", "gen_case.py"), case_file, "--out", out_dir],
                          os.path.join(ROOT, out_dir, "gen.log"), timeout=GEN_TIMEOUT)
@@ -152,18 +205,24 @@ def main():
     parser.add_argument("--smoke", action="store_true", help="only the cases marked smoke")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per case")
-    # The file list option itself starts with a dash, which argparse would
-    # take for an option, so its value is joined to it first.
-    argv = sys.argv[1:]
-    for index in range(len(argv) - 1):
-        if argv[index] == "--filelist-opt":
-            argv[index : index + 2] = [f"--filelist-opt={argv[index + 1]}"]
-            break
+    parser.add_argument("--random-init", default=tool_setting("SIM_RANDOM_INIT"),
+                        help="simulator options for a random start state, with {seed} and {module}")
+    parser.add_argument("--sweep", type=int, metavar="SEEDS", help="run the mode-sweep cases with SEEDS new seeds each")
+    # The values of these options start with a dash, which argparse would
+    # take for an option, so each value is joined to its option first.
+    argv = []
+    words = iter(sys.argv[1:])
+    for word in words:
+        if word in ("--filelist-opt", "--random-init"):
+            word = f"{word}={next(words, '')}"
+        argv.append(word)
     args = parser.parse_args(argv)
     if not args.verilator and not args.sim_cmd and not args.sim_template:
         parser.error("give --sim-cmd, --sim-template or --verilator")
 
     cases = load_cases(args.names, args.smoke)
+    if args.sweep:
+        cases = sweep_cases(cases, args.sweep)
     known = load_known_failures()
     if not cases:
         print("no test case selected")

@@ -39,6 +39,7 @@ module tb_host (
   localparam logic [11:0] AddrIrqStatus = 12'h038;
   localparam logic [11:0] AddrIrqEnable = 12'h03C;
   localparam logic [31:0] IdValue = 32'h5453_5231;
+  localparam logic [31:0] IrqSubmitOvf = 32'h2;
   localparam logic [31:0] ModeReset = 32'h0108_473F;
   localparam int JobSlots = 4;
   localparam int IrqHost = 2;
@@ -64,6 +65,16 @@ module tb_host (
   int cal_latency = -1;
   int cal_duration = -1;
   tb_rng rng;
+
+  // Job queue as the job tracker holds it when a transfer's response is
+  // sampled, which is its count before the edge the transfer completes at
+  int jobs_held = 0;
+  int unsigned pops_before = 0;
+
+  // Submits without a LEVEL read
+  int unsigned nowait_submits = 0;
+  int unsigned refused = 0;
+  int unsigned refused_at_pop = 0;
 
   // Scripts
   task automatic load(input string file_name, ref command_t script[$]);
@@ -127,6 +138,10 @@ module tb_host (
     end
     rdata  = prdata;
     slverr = pslverr;
+`ifndef TSR_GATE
+    jobs_held   = tb_top.submitted - tb_top.popped;
+    pops_before = tb_top.popped;
+`endif
     if ($isunknown(slverr) || (!write && $isunknown(rdata)))
       fail($sformatf("APB %s of %h returned X", write ? "write" : "read", addr));
     @(negedge clk);
@@ -201,6 +216,72 @@ module tb_host (
     logic slverr;
     access (1'b0, addr, 32'h0, 4'h0, data, slverr);
     if (slverr !== 1'b0 || data !== value) fail($sformatf("%s: read %h pslverr %b, expected %h", what, data, slverr, value));
+  endtask
+
+  task automatic check_masked(input logic [11:0] addr, input logic [31:0] value, input logic [31:0] mask,
+                              input string what);
+    logic [31:0] data;
+    logic slverr;
+    access (1'b0, addr, 32'h0, 4'h0, data, slverr);
+    if (slverr !== 1'b0 || (data & mask) !== (value & mask))
+      fail($sformatf("%s: read %h pslverr %b, expected %h mask %h", what, data, slverr, value, mask));
+  endtask
+
+  // Submit without reading LEVEL first. The tracker's queue count decides
+  // whether the block must refuse it. A refused job is offered again in
+  // bursts of back-to-back writes, which catch some of the cycles in which a
+  // job leaves the queue, until it is taken, so every job of the case still runs
+  // exactly once and in order. After each burst SUBMIT_OVF must be set
+  // exactly when a write was refused, and it is cleared again to keep the
+  // final interrupt check of the case valid.
+  task automatic submit_nowait(input logic [7:0] tag, input int unsigned script_phase, input string where);
+    logic [31:0] unused;
+    logic slverr;
+    bit full;
+    bit refusal;
+    bit accepted;
+    int unsigned burst;
+
+`ifdef TSR_GATE
+    fail("submits without a LEVEL read need the job tracker, which the gate-level build leaves out");
+    return;
+`endif
+    accepted = 1'b0;
+    while (!accepted) begin
+      acquire();
+      if (phase != script_phase) begin
+        release_bus();
+        return;
+      end
+
+      // Between decodes the next decode start, and with it a free entry, is
+      // near, so the bursts are longer there.
+      refusal = 1'b0;
+      burst   = tb_pkg::decoding_now ? rng.range(1, 12) : rng.range(12, 48);
+      for (int attempt = 0; attempt < burst && !accepted; attempt++) begin
+        access (1'b1, AddrSubmit, {24'h0, tag}, 4'hF, unused, slverr);
+        full = jobs_held >= JobSlots;
+        nowait_submits++;
+        if (slverr !== full)
+          fail($sformatf("%s: submit of tag %h with %0d jobs queued gave pslverr %b", where, tag, jobs_held, slverr));
+        if (slverr === 1'b1) begin
+          refused++;
+          refusal = 1'b1;
+          if (tb_top.popped != pops_before) refused_at_pop++;
+        end else accepted = 1'b1;
+      end
+
+      check_masked(AddrIrqStatus, refusal ? IrqSubmitOvf : 32'h0, IrqSubmitOvf, {where, ": SUBMIT_OVF after submit"});
+      if (refusal) begin
+        // The tracker checks this read against its own count, which a decode
+        // start may have lowered since the refusal.
+        access (1'b0, AddrLevel, 32'h0, 4'h0, unused, slverr);
+        access (1'b1, AddrIrqStatus, IrqSubmitOvf, 4'hF, unused, slverr);
+        check_masked(AddrIrqStatus, 32'h0, IrqSubmitOvf, {where, ": SUBMIT_OVF after its clear"});
+      end
+      release_bus();
+      if (!accepted) repeat (rng.range(1, 24)) @(negedge clk);
+    end
   endtask
 
   // One STATUS read; a valid word goes to the scoreboard
@@ -422,6 +503,17 @@ module tb_host (
             if (slverr !== 1'b0) fail($sformatf("%s: submit of tag %h refused", where, command.arg[0]));
           end
         end
+        "SUBMITN": submit_nowait(command.arg[0][7:0], script_phase, where);
+        "REFUSED": begin
+          note($sformatf(
+               "%0d submits without a LEVEL read, %0d refused, %0d of those as a job left the queue",
+               nowait_submits,
+               refused,
+               refused_at_pop
+               ));
+          if (refused < command.arg[0])
+            fail($sformatf("%s: %0d submits refused, the case needs at least %0d", where, refused, command.arg[0]));
+        end
         "SUBMITX": begin
           bus_write(AddrSubmit, command.arg[0], 4'hF, slverr);
           if (phase == script_phase && slverr !== 1'b1)
@@ -480,6 +572,23 @@ module tb_host (
       endcase
     end
   endtask
+
+  // With a random start state irq, which comes from a register, is known
+  // before the first clock edge. An X there means the simulator ignored the
+  // request and the case would run from X like any other.
+  initial begin
+    int unsigned init_seed;
+    logic [1:0] state;
+    if ($value$plusargs("random_init=%d", init_seed)) begin
+      #1;
+      note($sformatf("block starts from random state, seed %0d", init_seed));
+      state = {irq, 1'b0};
+`ifndef TSR_GATE
+      state[0] = tb_top.u_dut.u_scheduler.decoding;
+`endif
+      if ($isunknown(state)) fail("random start state asked for, but the block's registers are X before reset");
+    end
+  end
 
   initial begin
     string dir;

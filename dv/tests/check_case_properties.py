@@ -144,6 +144,8 @@ def check_case(path, verbose):
     with open(path) as handle:
         case = json.load(handle)
     case.setdefault("seed", 1)
+    if "random" in case:
+        case = gen_case.random_case(case)
     name = os.path.splitext(os.path.basename(path))[0]
     totals = dict.fromkeys(COUNTERS, 0)
     hi_used_max = case.get("hi_used_max")
