@@ -380,7 +380,9 @@ def generate(case_path, out_dir):
         if len_err:
             sticky[phase] |= IRQ_LEN_ERR
         status = status_word(tag, result.hi_used, result.converged, 0, len_err, result.failed)
-        status_lines.append(f"{phase} {index} {status:x} ffffffff -1")
+        # Failed words of every half-iteration, six bits each, for a job aborted while decoding
+        failed_by_half = sum(len(words) << (6 * h) for h, words in enumerate(result.failed_dumps))
+        status_lines.append(f"{phase} {index} {status:x} ffffffff -1 {failed_by_half:x}")
         for beat_index, (user, last, data) in enumerate(pack_output(result.decision, mode.n, mode.r, status)):
             out_lines.append(f"{phase} {index} {beat_index} {user} {last} {data & BEAT_MASK:016x}")
         wmon_lines.append(f"{phase} {index} {mode.n} {result.hi_used} 0")

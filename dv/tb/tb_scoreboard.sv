@@ -30,9 +30,11 @@ module tb_scoreboard (
     logic [31:0] value;
     logic [31:0] mask;
     int          hi_max;
+    logic [95:0] failed_by_half;
   } status_t;
 
   localparam logic [31:0] StatusTag = 32'h0000_00FF;
+  localparam logic [31:0] StatusConverged = 32'h0000_2000;
   localparam logic [31:0] StatusAborted = 32'h0000_4000;
   localparam logic [31:0] StatusLenErr = 32'h0000_8000;
   localparam logic [31:0] StatusValid = 32'h8000_0000;
@@ -78,8 +80,15 @@ module tb_scoreboard (
     if (fd == 0) fail({"cannot open ", dir, "/status_exp.txt"});
     else begin
       while ($fscanf(
-          fd, "%d %d %h %h %d\n", status.phase, status.job, status.value, status.mask, status.hi_max
-      ) == 5)
+          fd,
+          "%d %d %h %h %d %h\n",
+          status.phase,
+          status.job,
+          status.value,
+          status.mask,
+          status.hi_max,
+          status.failed_by_half
+      ) == 6)
       status_expected.push_back(status);
       $fclose(fd);
     end
@@ -158,6 +167,8 @@ module tb_scoreboard (
   // Status words read by the host
   task automatic check_status();
     status_t exp_status;
+    int unsigned hi_seen;
+    logic [5:0] failed_exp;
 
     if (status_index >= status_expected.size()) begin
       fail($sformatf("unexpected status word %h", status_word));
@@ -166,9 +177,15 @@ module tb_scoreboard (
     exp_status = status_expected[status_index];
     case (tb_pkg::aborted_as(exp_status.job))
       AbortNone: ;
+      // HI_USED depends on when the abort met the dispatch, so only its bound is known here.
+      // FAILED must then be the model's count for the half-iteration that HI_USED names.
       AbortDecode: begin
-        exp_status.value = (exp_status.value & (StatusTag | StatusLenErr)) | StatusAborted | StatusValid;
-        exp_status.mask = StatusTag | StatusLenErr | StatusAborted | StatusValid;
+        hi_seen = status_word[12:8];
+        failed_exp = (hi_seen == 0 || hi_seen > 16) ? 6'd0 : exp_status.failed_by_half[6*(hi_seen-1)+:6];
+        exp_status.value = (exp_status.value & (StatusTag | StatusLenErr)) | StatusAborted | StatusValid
+            | {10'd0, failed_exp, 16'd0};
+        exp_status.mask = StatusTag | StatusLenErr | StatusAborted | StatusValid | StatusConverged
+            | 32'h003F_0000;
         exp_status.hi_max = status_expected[status_index].value[12:8];
       end
       default: begin
