@@ -1,7 +1,7 @@
 # Synthesis, layout and equivalence proof of one unit for make pnr
 PNR_CORES ?= 2
 PNR_EQ_WALL ?= 1800
-PNR_LIBS := $(ASAP7_SLOW_LIBS)
+PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 
 pnr_work = $(abspath $(BUILD)/pnr/$(1))
 pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
@@ -17,11 +17,11 @@ PNR_LAYOUT = mkdir -p $(call pnr_results,$(1)) && \
   cp pnr/constraint.sdc $(call pnr_results,$(1))/1_2_yosys.sdc && \
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath pnr/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(2) \
-    SYNTH_NETLIST_FILES=$(2)/$(1).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+    SYNTH_NETLIST_FILES=$(2)/$(1).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) \
     -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
 
 # Reference from the RTL, the routed netlist beside it, and the job; eqcheck wants its inputs one folder down
-PNR_EQ_REF = gatesyn ref --top $(1) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
+PNR_EQ_REF = gatesyn ref --top $(1) $(foreach l,$(ASAP7_MACRO_LIBS),--lib $(l)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
 
 PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
   printf '%s\n' \
