@@ -12,6 +12,11 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(PNR_CONFIG_DIR)constraint.sdc
 
+# RAM macros of the frame store, in the platform's views
+PNR_MACROS = fakeram7_256x32 fakeram_512x8 fakeregfile_128x64
+export ADDITIONAL_LEFS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 # Corners
 export CORNER = WC
 export CORNERS = WC BC
@@ -21,7 +26,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
 # Hold is repaired with a margin that covers the change from global to detailed routing
