@@ -9,7 +9,7 @@
 module tsr_input (
     input clk,
     input rst_n,
-    input [63:0] s_axis_tdata,
+    input [`TSR_BEAT_W-1:0] s_axis_tdata,
     input s_axis_tvalid,
     output s_axis_tready,
     input s_axis_tlast,
@@ -25,7 +25,7 @@ module tsr_input (
     input fill_half,
     output [1:0] smp_wr_en,
     output smp_wr_half,
-    output [2*2-1:0] smp_wr_bank,
+    output [2*`TSR_BANK_W-1:0] smp_wr_bank,
     output [2*`TSR_ADDR_W-1:0] smp_wr_addr,
     output [2*`TSR_SMP_SYM_W-1:0] smp_wr_data,
     output len_err_event
@@ -33,6 +33,9 @@ module tsr_input (
 
   localparam IDX_W = `TSR_IDX_W;
   localparam SYM_W = `TSR_SMP_SYM_W;
+  localparam BANK_W = `TSR_BANK_W;
+  localparam ADDR_W = `TSR_ADDR_W;
+  localparam BEAT_W = `TSR_BEAT_W;
 
   localparam [IDX_W-1:0] ONE = 1;
   localparam [IDX_W-1:0] TWO = 2;
@@ -56,7 +59,7 @@ module tsr_input (
   reg [IDX_W-1:0] col_next;
 
   // Bits 63:60 of a beat carry nothing
-  wire unused_tdata = &{1'b0, s_axis_tdata[63:2*SYM_W]};
+  wire unused_tdata = &{1'b0, s_axis_tdata[BEAT_W-1:2*SYM_W]};
 
   // Reset wins over a transfer in the cycle rst_n falls
   assign s_axis_tready = tready_reg && rst_n;
@@ -87,10 +90,10 @@ module tsr_input (
   assign smp_wr_en[0] = write_pair;
   assign smp_wr_en[1] = write_pair && !sym0_final;
   assign smp_wr_half = half_reg;
-  assign smp_wr_bank[1:0] = row_reg[1:0] + col_reg[1:0];
-  assign smp_wr_bank[3:2] = row1[1:0] + col1[1:0];
-  assign smp_wr_addr[`TSR_ADDR_W-1:0] = {row_reg, col_reg[IDX_W-1:2]};
-  assign smp_wr_addr[2*`TSR_ADDR_W-1:`TSR_ADDR_W] = {row1, col1[IDX_W-1:2]};
+  assign smp_wr_bank[0+:BANK_W] = row_reg[BANK_W-1:0] + col_reg[BANK_W-1:0];
+  assign smp_wr_bank[BANK_W+:BANK_W] = row1[BANK_W-1:0] + col1[BANK_W-1:0];
+  assign smp_wr_addr[0+:ADDR_W] = {row_reg, col_reg[IDX_W-1:BANK_W]};
+  assign smp_wr_addr[ADDR_W+:ADDR_W] = {row1, col1[IDX_W-1:BANK_W]};
   assign smp_wr_data = write_fill ? {2 * SYM_W{1'b0}} : s_axis_tdata[2*SYM_W-1:0];
 
   // Frame end
@@ -150,12 +153,16 @@ module tsr_input (
         end
       end
 
-      default: begin
+      ST_SKIP: begin
         if (accept && s_axis_tlast) begin
           tready_next = 1'b0;
           done = 1'b1;
           done_len_err = 1'b1;
         end
+      end
+
+      default: begin
+        state_next = ST_IDLE;
       end
     endcase
 
@@ -183,8 +190,10 @@ module tsr_input (
       col_reg <= col_next;
       // Geometry follows the waiting job until its frame opens
       if (state_reg == ST_IDLE) begin
-        n_last_reg <= job_n - ONE;
-        half_reg   <= fill_half;
+        half_reg <= fill_half;
+        if (job_valid) begin
+          n_last_reg <= job_n - ONE;
+        end
       end
     end
   end
