@@ -21,14 +21,14 @@ module tsr_alg_lane (
     output result_valid,
     output result_ok,
     output [`TSR_METRIC_W-1:0] result_metric,
-    output [1:0] result_cnt,
+    output [`TSR_T_W-1:0] result_cnt,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] result_deg,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] result_val
 );
 
   wire loc_en;
   wire [`TSR_IDX_W-1:0] loc_n;
-  wire [1:0] loc_degree;
+  wire [`TSR_T_W-1:0] loc_degree;
   wire loc_ident_ok;
   wire [`TSR_SYM_W-1:0] loc_const;
   wire [`TSR_TMAX*`TSR_SYM_W-1:0] loc_lambda;

@@ -9,29 +9,29 @@ module tsr_apb_regs (
     input clk,
     input rst_n,
 
-    input  [11:0] s_apb_paddr,
-    input         s_apb_psel,
-    input         s_apb_penable,
-    input         s_apb_pwrite,
-    input  [31:0] s_apb_pwdata,
-    input  [ 3:0] s_apb_pstrb,
-    input  [ 2:0] s_apb_pprot,
-    output        s_apb_pready,
-    output [31:0] s_apb_prdata,
-    output        s_apb_pslverr,
+    input  [`TSR_APB_ADDR_W-1:0] s_apb_paddr,
+    input                        s_apb_psel,
+    input                        s_apb_penable,
+    input                        s_apb_pwrite,
+    input  [`TSR_APB_DATA_W-1:0] s_apb_pwdata,
+    input  [                3:0] s_apb_pstrb,
+    input  [                2:0] s_apb_pprot,
+    output                       s_apb_pready,
+    output [`TSR_APB_DATA_W-1:0] s_apb_prdata,
+    output                       s_apb_pslverr,
 
-    output                   job_push,
-    output [ `TSR_TAG_W-1:0] job_push_tag,
-    output [`TSR_MODE_W-1:0] job_push_mode,
-    input                    job_full,
-    input  [            2:0] job_count,
+    output                      job_push,
+    output [    `TSR_TAG_W-1:0] job_push_tag,
+    output [   `TSR_MODE_W-1:0] job_push_mode,
+    input                       job_full,
+    input  [`TSR_JOB_CNT_W-1:0] job_count,
 
     output abort_req,
 
-    output        stat_pop,
-    input         stat_empty,
-    input  [31:0] stat_head,
-    input  [ 3:0] stat_level,
+    output                         stat_pop,
+    input                          stat_empty,
+    input  [      `TSR_STAT_W-1:0] stat_head,
+    input  [`TSR_STAT_LEVEL_W-1:0] stat_level,
 
     input decoding,
     input len_err_event,
@@ -70,6 +70,7 @@ module tsr_apb_regs (
 
   localparam [31:0] BYPASS_MASK = 32'h0000_001F;
   localparam [31:0] BYPASS_RESET = 32'h0000_001F;
+  localparam BETA_W = `TSR_BETA_W;
   localparam BETA_PER_REG = 4;
   localparam BETA_REGS = 4;
 
@@ -94,7 +95,7 @@ module tsr_apb_regs (
     sel_decode = {SEL_W{1'b0}};
     unmapped_decode = 1'b0;
     case ({
-      s_apb_paddr[11:2], 2'b00
+      s_apb_paddr[`TSR_APB_ADDR_W-1:2], 2'b00
     })
       `TSR_REG_ID: sel_decode[SEL_ID] = 1'b1;
       `TSR_REG_MODE: sel_decode[SEL_MODE] = 1'b1;
@@ -175,7 +176,7 @@ module tsr_apb_regs (
     end else begin
       for (entry = 0; entry < `TSR_HI_MAX; entry = entry + 1) begin
         if (sel_write[SEL_BETA0+entry/BETA_PER_REG] && s_apb_pstrb[entry%BETA_PER_REG]) begin
-          beta_reg[`TSR_BETA_W*entry+:`TSR_BETA_W] <= s_apb_pwdata[8*(entry%BETA_PER_REG)+:`TSR_BETA_W];
+          beta_reg[BETA_W*entry+:BETA_W] <= s_apb_pwdata[8*(entry%BETA_PER_REG)+:BETA_W];
         end
       end
     end
@@ -295,8 +296,11 @@ module tsr_apb_regs (
 
   // Read data
   wire [31:0] status_word = stat_empty ? 32'd0 : (stat_head | (32'd1 << `TSR_STAT_VALID));
-  wire [31:0] level_word = ({29'd0, job_count} << LEVEL_JOBS_LSB) |
-      ({28'd0, stat_level} << LEVEL_STATUS_LSB) | ({31'd0, decoding} << LEVEL_DECODING_BIT);
+  wire [31:0] level_word = ({{(32 - `TSR_JOB_CNT_W) {1'b0}}, job_count} << LEVEL_JOBS_LSB) |
+      ({{(32 - `TSR_STAT_LEVEL_W) {1'b0}}, stat_level} << LEVEL_STATUS_LSB) |
+      ({31'd0, decoding} << LEVEL_DECODING_BIT);
+  wire [31:0] irq_status_word = {{(32 - `TSR_IRQ_W) {1'b0}}, irq_status};
+  wire [31:0] irq_enable_word = {{(32 - `TSR_IRQ_W) {1'b0}}, irq_enable_reg};
 
   reg [31:0] read_data;
 
@@ -313,8 +317,8 @@ module tsr_apb_regs (
     if (sel_reg[SEL_BETA3]) read_data = read_data | beta_word[3];
     if (sel_reg[SEL_STATUS]) read_data = read_data | status_word;
     if (sel_reg[SEL_LEVEL]) read_data = read_data | level_word;
-    if (sel_reg[SEL_IRQ_STATUS]) read_data = read_data | {28'd0, irq_status};
-    if (sel_reg[SEL_IRQ_ENABLE]) read_data = read_data | {28'd0, irq_enable_reg};
+    if (sel_reg[SEL_IRQ_STATUS]) read_data = read_data | irq_status_word;
+    if (sel_reg[SEL_IRQ_ENABLE]) read_data = read_data | irq_enable_word;
   end
 
   assign s_apb_prdata  = read_data;

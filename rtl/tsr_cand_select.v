@@ -14,23 +14,23 @@ module tsr_cand_select (
     // lane results, one pass
     input res_valid,
     input res_pass,
-    input [1:0] res_slot,
+    input [`TSR_SLOT_W-1:0] res_slot,
     input res_bypass,
     input [`TSR_LANES-1:0] res_ok,
     input [`TSR_LANES*`TSR_METRIC_W-1:0] res_metric,
-    input [`TSR_LANES*2-1:0] res_cnt,
+    input [`TSR_LANES*`TSR_T_W-1:0] res_cnt,
     input [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] res_deg,
     input [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] res_val,
 
     // selected word
     output sel_valid,
     output sel_buf,
-    output [1:0] sel_slot,
+    output [`TSR_SLOT_W-1:0] sel_slot,
     output sel_bypass,
     output sel_best_ok,
     output [`TSR_PAT_W-1:0] sel_best_index,
     output [`TSR_METRIC_W-1:0] sel_best_metric,
-    output [1:0] sel_best_cnt,
+    output [`TSR_T_W-1:0] sel_best_cnt,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] sel_best_deg,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] sel_best_val,
 
@@ -39,7 +39,7 @@ module tsr_cand_select (
     input rd_half,
     output [`TSR_LANES-1:0] rd_ok,
     output [`TSR_LANES*`TSR_METRIC_W-1:0] rd_metric,
-    output [`TSR_LANES*2-1:0] rd_cnt,
+    output [`TSR_LANES*`TSR_T_W-1:0] rd_cnt,
     output [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] rd_deg,
     output [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] rd_val
 );
@@ -47,6 +47,8 @@ module tsr_cand_select (
   localparam LANES = `TSR_LANES;
   localparam METRIC_W = `TSR_METRIC_W;
   localparam PAT_W = `TSR_PAT_W;
+  localparam T_W = `TSR_T_W;
+  localparam SLOT_W = `TSR_SLOT_W;
   localparam CORR_W = `TSR_TMAX * `TSR_SYM_W;
   localparam ENTRIES = 2 * `TSR_CANDS;
   localparam ADDR_W = 6;
@@ -55,7 +57,7 @@ module tsr_cand_select (
   localparam NODE_VAL_LSB = 0;
   localparam NODE_DEG_LSB = NODE_VAL_LSB + CORR_W;
   localparam NODE_CNT_LSB = NODE_DEG_LSB + CORR_W;
-  localparam NODE_INDEX_LSB = NODE_CNT_LSB + 2;
+  localparam NODE_INDEX_LSB = NODE_CNT_LSB + T_W;
   localparam NODE_METRIC_LSB = NODE_INDEX_LSB + PAT_W;
   localparam NODE_OK_BIT = NODE_METRIC_LSB + METRIC_W;
   localparam NODE_W = NODE_OK_BIT + 1;
@@ -76,7 +78,7 @@ module tsr_cand_select (
   // Candidate list storage
   reg list_ok_reg[0:ENTRIES-1];
   reg [METRIC_W-1:0] list_metric_reg[0:ENTRIES-1];
-  reg [1:0] list_cnt_reg[0:ENTRIES-1];
+  reg [T_W-1:0] list_cnt_reg[0:ENTRIES-1];
   reg [CORR_W-1:0] list_deg_reg[0:ENTRIES-1];
   reg [CORR_W-1:0] list_val_reg[0:ENTRIES-1];
 
@@ -84,23 +86,23 @@ module tsr_cand_select (
   reg level1_valid_reg;
   reg level1_pass_reg;
   reg level1_buf_reg;
-  reg [1:0] level1_slot_reg;
+  reg [SLOT_W-1:0] level1_slot_reg;
   reg level1_bypass_reg;
   reg [NODE_W-1:0] level1_node_reg[0:LANES/2-1];
   reg level2_valid_reg;
   reg level2_pass_reg;
   reg level2_buf_reg;
-  reg [1:0] level2_slot_reg;
+  reg [SLOT_W-1:0] level2_slot_reg;
   reg level2_bypass_reg;
   reg [NODE_W-1:0] level2_node_reg[0:1];
   reg [NODE_W-1:0] pass0_best_reg;
   reg sel_valid_reg;
   reg sel_buf_reg;
-  reg [1:0] sel_slot_reg;
+  reg [SLOT_W-1:0] sel_slot_reg;
   reg sel_bypass_reg;
   reg [NODE_W-1:0] sel_node_reg;
 
-  wire two_pass = (mode_p == 3'd5);
+  wire two_pass = (mode_p == `TSR_P_TWO_PASS);
   wire write_buf = res_pass ? fill_buf_reg : ~fill_buf_reg;
 
   // Lane results as tree leaves
@@ -115,7 +117,7 @@ module tsr_cand_select (
         res_metric[lane*METRIC_W+:METRIC_W],
         res_pass,
         lane[PAT_W-2:0],
-        res_cnt[lane*2+:2],
+        res_cnt[lane*T_W+:T_W],
         res_deg[lane*CORR_W+:CORR_W],
         res_val[lane*CORR_W+:CORR_W]
       };
@@ -131,7 +133,7 @@ module tsr_cand_select (
       for (lane = 0; lane < LANES; lane = lane + 1) begin
         list_ok_reg[{write_buf, res_pass, lane[3:0]}] <= res_ok[lane];
         list_metric_reg[{write_buf, res_pass, lane[3:0]}] <= res_metric[lane*METRIC_W+:METRIC_W];
-        list_cnt_reg[{write_buf, res_pass, lane[3:0]}] <= res_cnt[lane*2+:2];
+        list_cnt_reg[{write_buf, res_pass, lane[3:0]}] <= res_cnt[lane*T_W+:T_W];
         list_deg_reg[{write_buf, res_pass, lane[3:0]}] <= res_deg[lane*CORR_W+:CORR_W];
         list_val_reg[{write_buf, res_pass, lane[3:0]}] <= res_val[lane*CORR_W+:CORR_W];
       end
@@ -209,7 +211,7 @@ module tsr_cand_select (
   assign sel_best_ok = sel_node_reg[NODE_OK_BIT];
   assign sel_best_index = sel_node_reg[NODE_INDEX_LSB+:PAT_W];
   assign sel_best_metric = sel_node_reg[NODE_METRIC_LSB+:METRIC_W];
-  assign sel_best_cnt = sel_node_reg[NODE_CNT_LSB+:2];
+  assign sel_best_cnt = sel_node_reg[NODE_CNT_LSB+:T_W];
   assign sel_best_deg = sel_node_reg[NODE_DEG_LSB+:CORR_W];
   assign sel_best_val = sel_node_reg[NODE_VAL_LSB+:CORR_W];
 
@@ -220,7 +222,7 @@ module tsr_cand_select (
       wire [ADDR_W-1:0] read_addr = {rd_buf, rd_half, read_lane[3:0]};
       assign rd_ok[read_lane] = list_ok_reg[read_addr];
       assign rd_metric[read_lane*METRIC_W+:METRIC_W] = list_metric_reg[read_addr];
-      assign rd_cnt[read_lane*2+:2] = list_cnt_reg[read_addr];
+      assign rd_cnt[read_lane*T_W+:T_W] = list_cnt_reg[read_addr];
       assign rd_deg[read_lane*CORR_W+:CORR_W] = list_deg_reg[read_addr];
       assign rd_val[read_lane*CORR_W+:CORR_W] = list_val_reg[read_addr];
     end

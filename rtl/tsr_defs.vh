@@ -14,9 +14,13 @@
 `define TSR_SYN_W 42
 `define TSR_PMAX 5
 `define TSR_P_W 3
+`define TSR_T_W 2
 `define TSR_LANES 16
 `define TSR_PAT_W 5
 `define TSR_CANDS 32
+
+// Only p = 5 has more test patterns than lanes and runs a second pattern pass
+`define TSR_P_TWO_PASS 3'd5
 
 // Soft values
 `define TSR_SAMPLE_W 5
@@ -27,6 +31,9 @@
 `define TSR_ALPHA_W 4
 `define TSR_BETA_W 5
 `define TSR_THR_W 5
+
+// Sum of up to six magnitudes, at most 186
+`define TSR_SUM_W 8
 
 // One symbol's six values packed, bit b at [w*b +: w]
 `define TSR_SMP_SYM_W 30
@@ -42,13 +49,24 @@
 `define TSR_TAG_W 8
 `define TSR_FAIL_W 6
 `define TSR_JOBS 4
+`define TSR_JOB_CNT_W 3
 `define TSR_STATUS_DEPTH 8
+`define TSR_STAT_LEVEL_W 4
 
 // Engines and banks
 `define TSR_ENGINES 4
 `define TSR_BANKS 4
+`define TSR_BANK_W 2
 `define TSR_ADDR_W 10
 `define TSR_DEPTH 1024
+
+// Engine word buffer
+`define TSR_SLOTS 3
+`define TSR_SLOT_W 2
+
+// Output reads of four symbols
+`define TSR_OUT_SYMS 4
+`define TSR_OUT_GRP_W 4
 
 // Engine timing
 `define TSR_II 63
@@ -69,7 +87,13 @@
 `define TSR_MODE_ALPHA_LSB 24
 `define TSR_MODE_BETA_LSB 88
 
+// Host bus and streams
+`define TSR_APB_ADDR_W 12
+`define TSR_APB_DATA_W 32
+`define TSR_BEAT_W 64
+
 // Status word, also the low half of the output status beat
+`define TSR_STAT_W 32
 `define TSR_STAT_TAG 7:0
 `define TSR_STAT_HI 12:8
 `define TSR_STAT_CONV 13
@@ -77,6 +101,11 @@
 `define TSR_STAT_LENERR 15
 `define TSR_STAT_FAIL 21:16
 `define TSR_STAT_VALID 31
+
+// Output status beat, zero elsewhere
+`define TSR_BEAT_STAT 31:0
+`define TSR_BEAT_N 37:32
+`define TSR_BEAT_K 45:40
 
 // Frame record, one per decision half
 `define TSR_REC_W 34

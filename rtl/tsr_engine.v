@@ -9,22 +9,22 @@
 module tsr_engine (
     input clk,
     input rst_n,
-    input [5:0] mode_n,
-    input [2:0] mode_r,
-    input [2:0] mode_p,
+    input [`TSR_IDX_W-1:0] mode_n,
+    input [`TSR_R_W-1:0] mode_r,
+    input [`TSR_P_W-1:0] mode_p,
     input mode_bypass_en,
     input [`TSR_THR_W-1:0] mode_thr,
     input [`TSR_BETA_W-1:0] beta,
     input in_valid,
     input in_first,
     input in_last,
-    input [5:0] in_word,
-    input [35:0] in_rin,
+    input [`TSR_IDX_W-1:0] in_word,
+    input [`TSR_SOFT_SYM_W-1:0] in_rin,
     output wr_valid,
-    output [5:0] wr_word,
-    output [5:0] wr_sym,
-    output [35:0] wr_ext,
-    output [5:0] wr_dec,
+    output [`TSR_IDX_W-1:0] wr_word,
+    output [`TSR_IDX_W-1:0] wr_sym,
+    output [`TSR_SOFT_SYM_W-1:0] wr_ext,
+    output [`TSR_SYM_W-1:0] wr_dec,
     output done,
     output failed,
     output busy
@@ -37,6 +37,10 @@ module tsr_engine (
   localparam SOFT_W = `TSR_SOFT_W;
   localparam SYM_W = `TSR_SYM_W;
   localparam IDX_W = `TSR_IDX_W;
+  localparam BIT_W = `TSR_BIT_W;
+  localparam T_W = `TSR_T_W;
+  localparam SLOTS = `TSR_SLOTS;
+  localparam SLOT_W = `TSR_SLOT_W;
   localparam SYN_W = `TSR_SYN_W;
   localparam METRIC_W = `TSR_METRIC_W;
   localparam CORR_W = `TSR_TMAX * `TSR_SYM_W;
@@ -49,11 +53,11 @@ module tsr_engine (
 
   // Front end
   wire wb_wr_en;
-  wire [1:0] wb_wr_slot;
+  wire [SLOT_W-1:0] wb_wr_slot;
   wire [IDX_W-1:0] wb_wr_addr;
   wire [`TSR_SOFT_SYM_W-1:0] wb_wr_data;
   wire fe_done;
-  wire [1:0] fe_slot;
+  wire [SLOT_W-1:0] fe_slot;
   wire [IDX_W-1:0] fe_word;
   wire [SYN_W-1:0] fe_syn;
   wire [PMAX*POS_W-1:0] fe_lrb_pos;
@@ -88,11 +92,11 @@ module tsr_engine (
 
   // Word buffer
   wire sweep_rd_en;
-  wire [1:0] sweep_rd_slot;
+  wire [SLOT_W-1:0] sweep_rd_slot;
   wire [IDX_W-1:0] sweep_rd_addr;
   wire [`TSR_SOFT_SYM_W-1:0] sweep_rd_data;
   wire soft_rd_en;
-  wire [1:0] soft_rd_slot;
+  wire [SLOT_W-1:0] soft_rd_slot;
   wire [IDX_W-1:0] soft_rd_addr;
   wire [`TSR_SOFT_SYM_W-1:0] soft_rd_data;
 
@@ -113,8 +117,8 @@ module tsr_engine (
   );
 
   // Per-slot side information, written at fe_done
-  reg [IDX_W-1:0] slot_word_reg[0:2];
-  reg [PMAX*POS_W-1:0] slot_lrb_pos_reg[0:2];
+  reg [IDX_W-1:0] slot_word_reg[0:SLOTS-1];
+  reg [PMAX*POS_W-1:0] slot_lrb_pos_reg[0:SLOTS-1];
 
   always @(posedge clk) begin
     if (fe_done) begin
@@ -127,7 +131,7 @@ module tsr_engine (
   reg pass1_pending_reg;
   reg [IDX_W-1:0] pass1_count_reg;
   reg pattern_pass_reg;
-  reg [1:0] pattern_slot_reg;
+  reg [SLOT_W-1:0] pattern_slot_reg;
   reg pattern_bypass_reg;
 
   wire pass1_start = pass1_pending_reg && (pass1_count_reg == {IDX_W{1'b0}});
@@ -139,7 +143,7 @@ module tsr_engine (
       pass1_pending_reg <= 1'b0;
       pass1_count_reg   <= {IDX_W{1'b0}};
     end else if (fe_done) begin
-      pass1_pending_reg <= (mode_p == 3'd5);
+      pass1_pending_reg <= (mode_p == `TSR_P_TWO_PASS);
       pass1_count_reg   <= PASS1_WAIT;
     end else if (pass1_pending_reg) begin
       if (pass1_start) begin
@@ -191,7 +195,7 @@ module tsr_engine (
   reg [IDX_W-1:0] read_deg_reg;
   reg [IDX_W-1:0] read_sym_reg;
   reg read_in_word_reg;
-  reg [1:0] read_slot_reg;
+  reg [SLOT_W-1:0] read_slot_reg;
   reg read_pass_reg;
   reg read_bypass_reg;
   wire sweep_arm = arm_delay_reg[ARM_DELAY-1];
@@ -261,8 +265,8 @@ module tsr_engine (
   always @(*) begin
     for (q = 0; q < PMAX; q = q + 1) begin
       read_hits[q*SYM_W+:SYM_W] = {SYM_W{1'b0}};
-      if (q < mode_p && read_in_word && read_lrb_pos[q*POS_W+3+:IDX_W] == read_sym) begin
-        read_hits[q*SYM_W+:SYM_W] = {{(SYM_W - 1) {1'b0}}, 1'b1} << read_lrb_pos[q*POS_W+:3];
+      if (q < mode_p && read_in_word && read_lrb_pos[q*POS_W+BIT_W+:IDX_W] == read_sym) begin
+        read_hits[q*SYM_W+:SYM_W] = {{(SYM_W - 1) {1'b0}}, 1'b1} << read_lrb_pos[q*POS_W+:BIT_W];
       end
     end
   end
@@ -271,7 +275,7 @@ module tsr_engine (
   reg mag_in_word_reg;
   reg [IDX_W-1:0] mag_deg_reg;
   reg [PMAX*SYM_W-1:0] mag_hits_reg;
-  reg [1:0] mag_slot_reg;
+  reg [SLOT_W-1:0] mag_slot_reg;
   reg mag_pass_reg;
   reg mag_bypass_reg;
 
@@ -312,7 +316,7 @@ module tsr_engine (
   reg [IDX_W-1:0] sweep_deg_reg;
   reg [`TSR_MAG_SYM_W-1:0] sweep_mag_reg;
   reg [PMAX*SYM_W-1:0] sweep_lrb_hit_reg;
-  reg [1:0] sweep_slot_reg;
+  reg [SLOT_W-1:0] sweep_slot_reg;
   reg sweep_pass_reg;
   reg sweep_bypass_reg;
 
@@ -342,7 +346,7 @@ module tsr_engine (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LANES-1:0] lane_result_ok;
   wire [LANES*METRIC_W-1:0] lane_result_metric;
-  wire [LANES*2-1:0] lane_result_cnt;
+  wire [LANES*T_W-1:0] lane_result_cnt;
   wire [LANES*CORR_W-1:0] lane_result_deg;
   wire [LANES*CORR_W-1:0] lane_result_val;
 
@@ -366,7 +370,7 @@ module tsr_engine (
           .result_valid(lane_result_valid[lane]),
           .result_ok(lane_result_ok[lane]),
           .result_metric(lane_result_metric[lane*METRIC_W+:METRIC_W]),
-          .result_cnt(lane_result_cnt[lane*2+:2]),
+          .result_cnt(lane_result_cnt[lane*T_W+:T_W]),
           .result_deg(lane_result_deg[lane*CORR_W+:CORR_W]),
           .result_val(lane_result_val[lane*CORR_W+:CORR_W])
       );
@@ -377,7 +381,7 @@ module tsr_engine (
   // set (bypass) still produces the word's result step
   wire sweep_end = sweep_valid_reg && (sweep_deg_reg == LAST_DEGREE);
   reg [`TSR_LANE_LAT-1:0] result_delay_reg;
-  reg [1:0] result_slot_reg;
+  reg [SLOT_W-1:0] result_slot_reg;
   reg result_pass_reg;
   reg result_bypass_reg;
   wire result_valid = result_delay_reg[`TSR_LANE_LAT-1];
@@ -401,19 +405,19 @@ module tsr_engine (
   // Selection
   wire sel_valid;
   wire sel_buf;
-  wire [1:0] sel_slot;
+  wire [SLOT_W-1:0] sel_slot;
   wire sel_bypass;
   wire sel_best_ok;
   wire [`TSR_PAT_W-1:0] sel_best_index;
   wire [METRIC_W-1:0] sel_best_metric;
-  wire [1:0] sel_best_cnt;
+  wire [T_W-1:0] sel_best_cnt;
   wire [CORR_W-1:0] sel_best_deg;
   wire [CORR_W-1:0] sel_best_val;
   wire list_buf;
   wire list_half;
   wire [LANES-1:0] list_ok;
   wire [LANES*METRIC_W-1:0] list_metric;
-  wire [LANES*2-1:0] list_cnt;
+  wire [LANES*T_W-1:0] list_cnt;
   wire [LANES*CORR_W-1:0] list_deg;
   wire [LANES*CORR_W-1:0] list_val;
 

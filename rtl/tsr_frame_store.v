@@ -12,40 +12,41 @@ module tsr_frame_store #(
     input rst_n,
     input [1:0] smp_wr_en,
     input smp_wr_half,
-    input [3:0] smp_wr_bank,
-    input [19:0] smp_wr_addr,
-    input [59:0] smp_wr_data,
+    input [2*`TSR_BANK_W-1:0] smp_wr_bank,
+    input [2*`TSR_ADDR_W-1:0] smp_wr_addr,
+    input [2*`TSR_SMP_SYM_W-1:0] smp_wr_data,
     input disp_valid,
     input [`TSR_IDX_W-1:0] disp_group,
     input [ENGINES-1:0] disp_mask,
     input disp_cols,
     input disp_first,
     input disp_half,
-    input [5:0] disp_n,
+    input [`TSR_IDX_W-1:0] disp_n,
     input [`TSR_ALPHA_W-1:0] disp_alpha,
     output disp_busy,
     output [ENGINES-1:0] eng_valid,
     output eng_first,
     output eng_last,
-    output [ENGINES*6-1:0] eng_word,
-    output [ENGINES*36-1:0] eng_rin,
+    output [ENGINES*`TSR_IDX_W-1:0] eng_word,
+    output [ENGINES*`TSR_SOFT_SYM_W-1:0] eng_rin,
     input [ENGINES-1:0] eng_wr_valid,
-    input [ENGINES*6-1:0] eng_wr_word,
-    input [ENGINES*6-1:0] eng_wr_sym,
-    input [ENGINES*36-1:0] eng_wr_ext,
-    input [ENGINES*6-1:0] eng_wr_dec,
+    input [ENGINES*`TSR_IDX_W-1:0] eng_wr_word,
+    input [ENGINES*`TSR_IDX_W-1:0] eng_wr_sym,
+    input [ENGINES*`TSR_SOFT_SYM_W-1:0] eng_wr_ext,
+    input [ENGINES*`TSR_SYM_W-1:0] eng_wr_dec,
     input wr_cols,
     input wr_dec_half,
     input out_rd_en,
     input out_rd_half,
-    input [5:0] out_rd_row,
-    input [3:0] out_rd_colgrp,
+    input [`TSR_IDX_W-1:0] out_rd_row,
+    input [`TSR_OUT_GRP_W-1:0] out_rd_colgrp,
     output out_rd_valid,
-    output [23:0] out_rd_data
+    output [`TSR_OUT_SYMS*`TSR_SYM_W-1:0] out_rd_data
 );
 
   localparam E = ENGINES;
   localparam BANKS = `TSR_BANKS;
+  localparam BANK_W = `TSR_BANK_W;
   localparam ADDR_W = `TSR_ADDR_W;
   localparam DEPTH = `TSR_DEPTH;
   localparam IDX_W = `TSR_IDX_W;
@@ -67,9 +68,9 @@ module tsr_frame_store #(
     input [IDX_W-1:0] sym;
     begin
       if (cols) begin
-        element_addr = {sym, word[IDX_W-1:2]};
+        element_addr = {sym, word[IDX_W-1:BANK_W]};
       end else begin
-        element_addr = {word, sym[IDX_W-1:2]};
+        element_addr = {word, sym[IDX_W-1:BANK_W]};
       end
     end
   endfunction
@@ -140,14 +141,14 @@ module tsr_frame_store #(
 
   // Read issue: engine e's element sits in bank (w + s) mod 4
 
-  wire [E*2-1:0] issue_bank;
+  wire [E*BANK_W-1:0] issue_bank;
   wire [E*ADDR_W-1:0] issue_addr;
 
   genvar e;
   generate
     for (e = 0; e < E; e = e + 1) begin : g_issue
       wire [IDX_W-1:0] word = base_reg + e;
-      assign issue_bank[e*2+:2] = word[1:0] + sidx_reg[1:0];
+      assign issue_bank[e*BANK_W+:BANK_W] = word[BANK_W-1:0] + sidx_reg[BANK_W-1:0];
       assign issue_addr[e*ADDR_W+:ADDR_W] = element_addr(cols_reg, word, sidx_reg);
     end
   endgenerate
@@ -162,7 +163,8 @@ module tsr_frame_store #(
     rd_bank_addr = {BANKS * ADDR_W{1'b0}};
     for (rd_bank_i = 0; rd_bank_i < BANKS; rd_bank_i = rd_bank_i + 1) begin
       for (rd_eng_i = 0; rd_eng_i < E; rd_eng_i = rd_eng_i + 1) begin
-        if (busy_reg && mask_reg[rd_eng_i] && (issue_bank[rd_eng_i*2+:2] == rd_bank_i[1:0])) begin
+        if (busy_reg && mask_reg[rd_eng_i] &&
+            (issue_bank[rd_eng_i*BANK_W+:BANK_W] == rd_bank_i[BANK_W-1:0])) begin
           rd_bank_en[rd_bank_i] = 1'b1;
           rd_bank_addr[rd_bank_i*ADDR_W+:ADDR_W] = rd_bank_addr[rd_bank_i*ADDR_W+:ADDR_W] |
               issue_addr[rd_eng_i*ADDR_W+:ADDR_W];
@@ -182,7 +184,7 @@ module tsr_frame_store #(
   reg p1_half_reg;
   reg [E-1:0] p1_mask_reg;
   reg [IDX_W-1:0] p1_base_reg;
-  reg [E*2-1:0] p1_bank_reg;
+  reg [E*BANK_W-1:0] p1_bank_reg;
   reg [ALPHA_W-1:0] p1_alpha_reg;
 
   always @(posedge clk) begin
@@ -228,9 +230,9 @@ module tsr_frame_store #(
 
   generate
     for (e = 0; e < E; e = e + 1) begin : g_rotate
-      wire [1:0] bank = p1_bank_reg[e*2+:2];
-      wire [SMP_W-1:0] smp = smp_rd_data[{p1_half_reg, bank}*SMP_W+:SMP_W];
-      wire [EXT_W-1:0] ext = ext_rd_data[bank*EXT_W+:EXT_W];
+      wire [BANK_W-1:0] bank = p1_bank_reg[e*BANK_W+:BANK_W];
+      wire [ SMP_W-1:0] smp = smp_rd_data[{p1_half_reg, bank}*SMP_W+:SMP_W];
+      wire [ EXT_W-1:0] ext = ext_rd_data[bank*EXT_W+:EXT_W];
 
       always @(posedge clk) begin
         if (p1_valid_reg) begin
@@ -254,7 +256,7 @@ module tsr_frame_store #(
   reg [E-1:0] eng_valid_reg;
   reg eng_first_reg;
   reg eng_last_reg;
-  reg [E*6-1:0] eng_word_reg;
+  reg [E*IDX_W-1:0] eng_word_reg;
   reg [E*EXT_W-1:0] eng_rin_reg;
 
   always @(posedge clk) begin
@@ -282,7 +284,7 @@ module tsr_frame_store #(
 
       always @(posedge clk) begin
         if (p2_valid_reg) begin
-          eng_word_reg[e*6+:6] <= p2_base_reg + e;
+          eng_word_reg[e*IDX_W+:IDX_W] <= p2_base_reg + e;
         end
       end
     end
@@ -304,8 +306,8 @@ module tsr_frame_store #(
   // Engine write-back, registered once, then rotated onto the banks
 
   reg [E-1:0] wb_valid_reg;
-  reg [E*6-1:0] wb_word_reg;
-  reg [E*6-1:0] wb_sym_reg;
+  reg [E*IDX_W-1:0] wb_word_reg;
+  reg [E*IDX_W-1:0] wb_sym_reg;
   reg [E*EXT_W-1:0] wb_ext_reg;
   reg [E*DEC_W-1:0] wb_dec_reg;
   reg wb_cols_reg;
@@ -330,14 +332,14 @@ module tsr_frame_store #(
     end
   end
 
-  wire [E*2-1:0] wb_bank;
+  wire [E*BANK_W-1:0] wb_bank;
   wire [E*ADDR_W-1:0] wb_addr;
 
   generate
     for (e = 0; e < E; e = e + 1) begin : g_wb
-      wire [IDX_W-1:0] word = wb_word_reg[e*6+:6];
-      wire [IDX_W-1:0] sym = wb_sym_reg[e*6+:6];
-      assign wb_bank[e*2+:2] = word[1:0] + sym[1:0];
+      wire [IDX_W-1:0] word = wb_word_reg[e*IDX_W+:IDX_W];
+      wire [IDX_W-1:0] sym = wb_sym_reg[e*IDX_W+:IDX_W];
+      assign wb_bank[e*BANK_W+:BANK_W] = word[BANK_W-1:0] + sym[BANK_W-1:0];
       assign wb_addr[e*ADDR_W+:ADDR_W] = element_addr(wb_cols_reg, word, sym);
     end
   endgenerate
@@ -356,7 +358,8 @@ module tsr_frame_store #(
     wr_bank_dec  = {BANKS * DEC_W{1'b0}};
     for (wr_bank_i = 0; wr_bank_i < BANKS; wr_bank_i = wr_bank_i + 1) begin
       for (wr_eng_i = 0; wr_eng_i < E; wr_eng_i = wr_eng_i + 1) begin
-        if (wb_valid_reg[wr_eng_i] && (wb_bank[wr_eng_i*2+:2] == wr_bank_i[1:0])) begin
+        if (wb_valid_reg[wr_eng_i] &&
+            (wb_bank[wr_eng_i*BANK_W+:BANK_W] == wr_bank_i[BANK_W-1:0])) begin
           wr_bank_en[wr_bank_i] = 1'b1;
           wr_bank_addr[wr_bank_i*ADDR_W+:ADDR_W] = wr_bank_addr[wr_bank_i*ADDR_W+:ADDR_W] |
               wb_addr[wr_eng_i*ADDR_W+:ADDR_W];
@@ -376,7 +379,7 @@ module tsr_frame_store #(
 
   reg out_p1_valid_reg;
   reg out_p1_half_reg;
-  reg [1:0] out_p1_rot_reg;
+  reg [BANK_W-1:0] out_p1_rot_reg;
   reg out_valid_reg;
   reg [BANKS*DEC_W-1:0] out_data_reg;
 
@@ -393,13 +396,13 @@ module tsr_frame_store #(
   always @(posedge clk) begin
     if (out_rd_en) begin
       out_p1_half_reg <= out_rd_half;
-      out_p1_rot_reg  <= out_rd_row[1:0];
+      out_p1_rot_reg  <= out_rd_row[BANK_W-1:0];
     end
   end
 
   generate
     for (e = 0; e < BANKS; e = e + 1) begin : g_unrotate
-      wire [1:0] bank = out_p1_rot_reg + e;
+      wire [BANK_W-1:0] bank = out_p1_rot_reg + e;
 
       always @(posedge clk) begin
         if (out_p1_valid_reg) begin
@@ -425,8 +428,8 @@ module tsr_frame_store #(
     for (h = 0; h < 2; h = h + 1) begin : g_half
       for (b = 0; b < BANKS; b = b + 1) begin : g_bank
         // Sample bank: input writes to the fill half, stream reads from the decode half
-        wire wr0 = smp_wr_en[0] && (smp_wr_half == h) && (smp_wr_bank[1:0] == b);
-        wire wr1 = smp_wr_en[1] && (smp_wr_half == h) && (smp_wr_bank[3:2] == b);
+        wire wr0 = smp_wr_en[0] && (smp_wr_half == h) && (smp_wr_bank[0+:BANK_W] == b);
+        wire wr1 = smp_wr_en[1] && (smp_wr_half == h) && (smp_wr_bank[BANK_W+:BANK_W] == b);
         wire smp_rd = rd_bank_en[b] && (half_reg == h);
         wire [ADDR_W-1:0] smp_addr = wr0 ? smp_wr_addr[ADDR_W-1:0] :
             wr1 ? smp_wr_addr[2*ADDR_W-1:ADDR_W] : rd_bank_addr[b*ADDR_W+:ADDR_W];

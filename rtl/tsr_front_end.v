@@ -11,24 +11,24 @@ module tsr_front_end (
     input rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
     // Word length and p are only checked by the bound assertions
-    input [5:0] mode_n,
-    input [2:0] mode_p,
+    input [`TSR_IDX_W-1:0] mode_n,
+    input [`TSR_P_W-1:0] mode_p,
     /* verilator lint_on UNUSEDSIGNAL */
-    input [2:0] mode_r,
+    input [`TSR_R_W-1:0] mode_r,
     input mode_bypass_en,
     input [`TSR_THR_W-1:0] mode_thr,
     input in_valid,
     input in_first,
     input in_last,
-    input [5:0] in_word,
-    input [35:0] in_rin,
+    input [`TSR_IDX_W-1:0] in_word,
+    input [`TSR_SOFT_SYM_W-1:0] in_rin,
     output wb_wr_en,
-    output [1:0] wb_wr_slot,
-    output [5:0] wb_wr_addr,
-    output [35:0] wb_wr_data,
+    output [`TSR_SLOT_W-1:0] wb_wr_slot,
+    output [`TSR_IDX_W-1:0] wb_wr_addr,
+    output [`TSR_SOFT_SYM_W-1:0] wb_wr_data,
     output fe_done,
-    output [1:0] fe_slot,
-    output [5:0] fe_word,
+    output [`TSR_SLOT_W-1:0] fe_slot,
+    output [`TSR_IDX_W-1:0] fe_word,
     output [`TSR_SYN_W-1:0] fe_syn,
     output [`TSR_PMAX*`TSR_POS_W-1:0] fe_lrb_pos,
     output [`TSR_PMAX*`TSR_MAG_W-1:0] fe_lrb_mag,
@@ -41,7 +41,8 @@ module tsr_front_end (
   localparam IDX_W = `TSR_IDX_W;
   localparam RMAX = `TSR_RMAX;
   localparam SYN_W = `TSR_SYN_W;
-  localparam LAST_SLOT = 2'd2;
+  localparam SLOT_W = `TSR_SLOT_W;
+  localparam [SLOT_W-1:0] LAST_SLOT = `TSR_SLOTS - 1;
 
   `include "tsr_gf.vh"
 
@@ -61,25 +62,25 @@ module tsr_front_end (
   end
 
   // Symbol index and slot rotation
-  reg [IDX_W-1:0] sym_count_reg;
-  reg [1:0] next_slot_reg;
-  reg [1:0] word_slot_reg;
-  reg [5:0] word_index_reg;
+  reg  [ IDX_W-1:0] sym_count_reg;
+  reg  [SLOT_W-1:0] next_slot_reg;
+  reg  [SLOT_W-1:0] word_slot_reg;
+  reg  [ IDX_W-1:0] word_index_reg;
 
-  wire [IDX_W-1:0] in_sym = in_first ? {IDX_W{1'b0}} : sym_count_reg;
+  wire [ IDX_W-1:0] in_sym = in_first ? {IDX_W{1'b0}} : sym_count_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sym_count_reg  <= {IDX_W{1'b0}};
-      next_slot_reg  <= 2'd0;
-      word_slot_reg  <= 2'd0;
-      word_index_reg <= 6'd0;
+      next_slot_reg  <= {SLOT_W{1'b0}};
+      word_slot_reg  <= {SLOT_W{1'b0}};
+      word_index_reg <= {IDX_W{1'b0}};
     end else if (in_valid) begin
       sym_count_reg <= in_sym + 1'b1;
       if (in_first) begin
         word_slot_reg  <= next_slot_reg;
         word_index_reg <= in_word;
-        next_slot_reg  <= (next_slot_reg == LAST_SLOT) ? 2'd0 : next_slot_reg + 1'b1;
+        next_slot_reg  <= (next_slot_reg == LAST_SLOT) ? {SLOT_W{1'b0}} : next_slot_reg + 1'b1;
       end
     end
   end
@@ -172,8 +173,8 @@ module tsr_front_end (
   reg result_load_reg;
   reg [SYN_W-1:0] word_syn_reg;
   reg word_above_reg;
-  reg [1:0] word_done_slot_reg;
-  reg [5:0] word_done_index_reg;
+  reg [SLOT_W-1:0] word_done_slot_reg;
+  reg [IDX_W-1:0] word_done_index_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -211,15 +212,15 @@ module tsr_front_end (
   // Outputs, loaded in step with the sorter's result
   reg [SYN_W-1:0] fe_syn_reg;
   reg fe_bypass_reg;
-  reg [1:0] fe_slot_reg;
-  reg [5:0] fe_word_reg;
+  reg [SLOT_W-1:0] fe_slot_reg;
+  reg [IDX_W-1:0] fe_word_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       fe_syn_reg <= {SYN_W{1'b0}};
       fe_bypass_reg <= 1'b0;
-      fe_slot_reg <= 2'd0;
-      fe_word_reg <= 6'd0;
+      fe_slot_reg <= {SLOT_W{1'b0}};
+      fe_word_reg <= {IDX_W{1'b0}};
     end else if (result_load_reg) begin
       fe_syn_reg <= word_syn_reg;
       fe_bypass_reg <= mode_bypass_en && (word_syn_reg == {SYN_W{1'b0}}) && word_above_reg;

@@ -9,19 +9,19 @@ module tsr_job_queue (
     input clk,
     input rst_n,
 
-    input                    push,
-    input  [ `TSR_TAG_W-1:0] push_tag,
-    input  [`TSR_MODE_W-1:0] push_mode,
-    output                   full,
-    output [            2:0] count,
+    input                       push,
+    input  [    `TSR_TAG_W-1:0] push_tag,
+    input  [   `TSR_MODE_W-1:0] push_mode,
+    output                      full,
+    output [`TSR_JOB_CNT_W-1:0] count,
 
-    output       load_valid,
-    output [5:0] load_n,
-    output       load_marked,
-    input        load_done,
-    input        load_len_err,
-    input        load_dropped,
-    input        load_half,
+    output                  load_valid,
+    output [`TSR_IDX_W-1:0] load_n,
+    output                  load_marked,
+    input                   load_done,
+    input                   load_len_err,
+    input                   load_dropped,
+    input                   load_half,
 
     output                   head_valid,
     output                   head_loaded,
@@ -38,7 +38,7 @@ module tsr_job_queue (
 );
 
   localparam PTR_W = 2;
-  localparam COUNT_W = 3;
+  localparam COUNT_W = `TSR_JOB_CNT_W;
   localparam [COUNT_W-1:0] DEPTH = `TSR_JOBS;
 
   reg [`TSR_TAG_W-1:0] tag_reg[0:`TSR_JOBS-1];

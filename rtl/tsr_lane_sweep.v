@@ -15,7 +15,7 @@ module tsr_lane_sweep (
     input [`TSR_PMAX*`TSR_SYM_W-1:0] sweep_lrb_hit,
     input loc_en,
     input [`TSR_IDX_W-1:0] loc_n,
-    input [1:0] loc_degree,
+    input [`TSR_T_W-1:0] loc_degree,
     input loc_ident_ok,
     input [`TSR_SYM_W-1:0] loc_const,
     input [`TSR_TMAX*`TSR_SYM_W-1:0] loc_lambda,
@@ -25,7 +25,7 @@ module tsr_lane_sweep (
     output result_valid,
     output result_ok,
     output [`TSR_METRIC_W-1:0] result_metric,
-    output [1:0] result_cnt,
+    output [`TSR_T_W-1:0] result_cnt,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] result_deg,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] result_val
 );
@@ -38,7 +38,8 @@ module tsr_lane_sweep (
   localparam MAG_SYM_W = `TSR_MAG_SYM_W;
   localparam PMAX = `TSR_PMAX;
   localparam METRIC_W = `TSR_METRIC_W;
-  localparam SUM_W = 8;
+  localparam SUM_W = `TSR_SUM_W;
+  localparam T_W = `TSR_T_W;
   localparam DEPTH = 7;
   localparam [IDX_W-1:0] LAST_DEG = `TSR_NMAX - 1;
 
@@ -275,16 +276,16 @@ module tsr_lane_sweep (
   wire first6 = first_reg[5];
 
   reg [METRIC_W-1:0] metric_reg;
-  reg [1:0] count_reg;
+  reg [T_W-1:0] count_reg;
   reg outside_reg;
-  reg [1:0] degree_reg;
+  reg [T_W-1:0] degree_reg;
   reg ident_ok_reg;
   reg [IDX_W+SYM_W-1:0] fix0_reg;
   reg [IDX_W+SYM_W-1:0] fix1_reg;
   reg [IDX_W+SYM_W-1:0] fix2_reg;
 
   wire [METRIC_W-1:0] metric_base = first6 ? loc_metric : metric_reg;
-  wire [1:0] count_base = first6 ? 2'd0 : count_reg;
+  wire [T_W-1:0] count_base = first6 ? {T_W{1'b0}} : count_reg;
   wire outside_base = first6 ? 1'b0 : outside_reg;
   wire [IDX_W+SYM_W-1:0] fix_entry = {deg6_reg, value6_reg};
 
@@ -330,7 +331,7 @@ module tsr_lane_sweep (
   reg result_valid_reg;
   reg result_ok_reg;
   reg [METRIC_W-1:0] result_metric_reg;
-  reg [1:0] result_cnt_reg;
+  reg [T_W-1:0] result_cnt_reg;
   reg [`TSR_TMAX*SYM_W-1:0] result_deg_reg;
   reg [`TSR_TMAX*SYM_W-1:0] result_val_reg;
 

@@ -19,7 +19,7 @@ module tsr_locator (
     input [`TSR_PMAX-1:0] load_flips,
     output loc_en,
     output [`TSR_IDX_W-1:0] loc_n,
-    output [1:0] loc_degree,
+    output [`TSR_T_W-1:0] loc_degree,
     output loc_ident_ok,
     output [`TSR_SYM_W-1:0] loc_const,
     output [`TSR_TMAX*`TSR_SYM_W-1:0] loc_lambda,
@@ -110,18 +110,19 @@ module tsr_locator (
   end
 
   // Degree choice
-  localparam [1:0] DEGREE_0 = 2'd0;
-  localparam [1:0] DEGREE_1 = 2'd1;
-  localparam [1:0] DEGREE_2 = 2'd2;
-  localparam [1:0] DEGREE_3 = 2'd3;
+  localparam T_W = `TSR_T_W;
+  localparam [T_W-1:0] DEGREE_0 = 2'd0;
+  localparam [T_W-1:0] DEGREE_1 = 2'd1;
+  localparam [T_W-1:0] DEGREE_2 = 2'd2;
+  localparam [T_W-1:0] DEGREE_3 = 2'd3;
 
-  wire [1:0] t_value = r_reg[2:1];
+  wire [  T_W-1:0] t_value = r_reg[2:1];
 
-  reg [1:0] degree_next;
-  reg [SYM_W-1:0] const_next;
-  reg [SYM_W-1:0] lambda1_next;
-  reg [SYM_W-1:0] lambda2_next;
-  reg [SYM_W-1:0] lambda3_next;
+  reg  [  T_W-1:0] degree_next;
+  reg  [SYM_W-1:0] const_next;
+  reg  [SYM_W-1:0] lambda1_next;
+  reg  [SYM_W-1:0] lambda2_next;
+  reg  [SYM_W-1:0] lambda3_next;
 
   always @(*) begin
     degree_next  = DEGREE_0;
@@ -147,7 +148,7 @@ module tsr_locator (
     end
   end
 
-  reg [1:0] degree_reg;
+  reg [  T_W-1:0] degree_reg;
   reg [SYM_W-1:0] const_reg;
   reg [SYM_W-1:0] lambda1_reg;
   reg [SYM_W-1:0] lambda2_reg;

@@ -14,14 +14,14 @@ module tsr_output (
     output rec_release_half,
     output out_rd_en,
     output out_rd_half,
-    output [5:0] out_rd_row,
-    output [3:0] out_rd_colgrp,
+    output [`TSR_IDX_W-1:0] out_rd_row,
+    output [`TSR_OUT_GRP_W-1:0] out_rd_colgrp,
     input out_rd_valid,
-    input [23:0] out_rd_data,
+    input [`TSR_OUT_SYMS*`TSR_SYM_W-1:0] out_rd_data,
     output stat_push,
-    output [31:0] stat_data,
+    output [`TSR_STAT_W-1:0] stat_data,
     input stat_full,
-    output [63:0] m_axis_tdata,
+    output [`TSR_BEAT_W-1:0] m_axis_tdata,
     output m_axis_tvalid,
     input m_axis_tready,
     output m_axis_tlast,
@@ -31,10 +31,11 @@ module tsr_output (
   localparam REC_W = `TSR_REC_W;
   localparam IDX_W = `TSR_IDX_W;
   localparam SYM_W = `TSR_SYM_W;
-  localparam BEAT_W = 64;
-  localparam READ_SYMS = 4;
+  localparam STAT_W = `TSR_STAT_W;
+  localparam BEAT_W = `TSR_BEAT_W;
+  localparam READ_SYMS = `TSR_OUT_SYMS;
   localparam READ_W = READ_SYMS * SYM_W;
-  localparam GRP_W = 4;
+  localparam GRP_W = `TSR_OUT_GRP_W;
   localparam CNT_W = 8;
   // The accumulator holds a beat's backlog, the two reads in flight and one more, so
   // reads can go out every cycle while the decision to read ignores m_axis_tready.
@@ -51,31 +52,35 @@ module tsr_output (
     end
   endfunction
 
-  localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_DATA = 3'd1;
-  localparam [2:0] ST_STATUS = 3'd2;
-  localparam [2:0] ST_SENT = 3'd3;
-  localparam [2:0] ST_ABORT = 3'd4;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_DATA = 3'd1;
+  localparam [STATE_W-1:0] ST_STATUS = 3'd2;
+  localparam [STATE_W-1:0] ST_SENT = 3'd3;
+  localparam [STATE_W-1:0] ST_ABORT = 3'd4;
 
-  reg [2:0] state_reg;
+  reg [STATE_W-1:0] state_reg;
   reg half_reg;
   reg [IDX_W-1:0] k_reg;
   reg [IDX_W-1:0] n_reg;
-  reg [31:0] status_reg;
+  reg [STAT_W-1:0] status_reg;
 
   // Record of the current half
   wire [REC_W-1:0] head_rec = half_reg ? rec[2*REC_W-1:REC_W] : rec[REC_W-1:0];
   wire head_valid = rec_valid[half_reg];
 
-  wire [31:0] head_status;
-  assign head_status[`TSR_STAT_TAG] = head_rec[`TSR_REC_TAG];
-  assign head_status[`TSR_STAT_HI] = head_rec[`TSR_REC_HI];
-  assign head_status[`TSR_STAT_CONV] = head_rec[`TSR_REC_CONV];
-  assign head_status[`TSR_STAT_ABORT] = head_rec[`TSR_REC_ABORT];
-  assign head_status[`TSR_STAT_LENERR] = head_rec[`TSR_REC_LENERR];
-  assign head_status[`TSR_STAT_FAIL] = head_rec[`TSR_REC_FAIL];
-  assign head_status[30:22] = 9'd0;
-  assign head_status[`TSR_STAT_VALID] = 1'b1;
+  reg [STAT_W-1:0] head_status;
+
+  always @(*) begin
+    head_status = {STAT_W{1'b0}};
+    head_status[`TSR_STAT_TAG] = head_rec[`TSR_REC_TAG];
+    head_status[`TSR_STAT_HI] = head_rec[`TSR_REC_HI];
+    head_status[`TSR_STAT_CONV] = head_rec[`TSR_REC_CONV];
+    head_status[`TSR_STAT_ABORT] = head_rec[`TSR_REC_ABORT];
+    head_status[`TSR_STAT_LENERR] = head_rec[`TSR_REC_LENERR];
+    head_status[`TSR_STAT_FAIL] = head_rec[`TSR_REC_FAIL];
+    head_status[`TSR_STAT_VALID] = 1'b1;
+  end
 
   // Read sequence: rows 0..k-1, column groups 0..(k-1)/4
 
@@ -99,7 +104,7 @@ module tsr_output (
   reg [2:0] rd_p1_syms_reg;
   reg [2:0] rd_p2_syms_reg;
 
-  reg [63:0] tdata_reg;
+  reg [BEAT_W-1:0] tdata_reg;
   reg tvalid_reg;
   reg tlast_reg;
 
@@ -199,11 +204,22 @@ module tsr_output (
           end
         end
 
-        default: begin
-          if (record_done) begin
+        ST_SENT: begin
+          if (status_sent) begin
             state_reg <= ST_IDLE;
             half_reg  <= !half_reg;
           end
+        end
+
+        ST_ABORT: begin
+          if (abort_push) begin
+            state_reg <= ST_IDLE;
+            half_reg  <= !half_reg;
+          end
+        end
+
+        default: begin
+          state_reg <= ST_IDLE;
         end
       endcase
     end
@@ -234,11 +250,20 @@ module tsr_output (
     end
   end
 
+  reg [BEAT_W-1:0] status_beat;
+
+  always @(*) begin
+    status_beat = {BEAT_W{1'b0}};
+    status_beat[`TSR_BEAT_STAT] = status_reg;
+    status_beat[`TSR_BEAT_N] = n_reg;
+    status_beat[`TSR_BEAT_K] = k_reg;
+  end
+
   always @(posedge clk) begin
     if (emit) begin
       tdata_reg <= acc_reg[BEAT_W-1:0];
     end else if (status_load) begin
-      tdata_reg <= {18'd0, k_reg, 2'd0, n_reg, status_reg};
+      tdata_reg <= status_beat;
     end
   end
 

@@ -10,9 +10,9 @@
 module tsr_pattern_syn (
     input clk,
     input rst_n,
-    input [5:0] mode_n,
-    input [2:0] mode_r,
-    input [2:0] mode_p,
+    input [`TSR_IDX_W-1:0] mode_n,
+    input [`TSR_R_W-1:0] mode_r,
+    input [`TSR_P_W-1:0] mode_p,
     input start,
     input pass,
     input [`TSR_SYN_W-1:0] base_syn,
@@ -34,27 +34,26 @@ module tsr_pattern_syn (
   localparam POS_W = `TSR_POS_W;
   localparam BIT_W = `TSR_BIT_W;
   localparam METRIC_W = `TSR_METRIC_W;
-  // Five magnitudes of at most 31 sum to at most 155
-  localparam SUM_W = 8;
+  localparam SUM_W = `TSR_SUM_W;
   localparam EXP_W = 6;
   localparam RAW_W = 9;
-  localparam [2:0] P_SMALL = 3'd3;
+  localparam [`TSR_P_W-1:0] P_SMALL = 3'd3;
 
   // alpha^e, with e = 63 giving alpha^0
   function [BITS-1:0] alpha_power;
     input [EXP_W-1:0] e;
     begin
       case (e)
-        6'd0: alpha_power = 6'h01;
-        6'd1: alpha_power = 6'h02;
-        6'd2: alpha_power = 6'h04;
-        6'd3: alpha_power = 6'h08;
-        6'd4: alpha_power = 6'h10;
-        6'd5: alpha_power = 6'h20;
-        6'd6: alpha_power = 6'h03;
-        6'd7: alpha_power = 6'h06;
-        6'd8: alpha_power = 6'h0c;
-        6'd9: alpha_power = 6'h18;
+        6'd0:  alpha_power = 6'h01;
+        6'd1:  alpha_power = 6'h02;
+        6'd2:  alpha_power = 6'h04;
+        6'd3:  alpha_power = 6'h08;
+        6'd4:  alpha_power = 6'h10;
+        6'd5:  alpha_power = 6'h20;
+        6'd6:  alpha_power = 6'h03;
+        6'd7:  alpha_power = 6'h06;
+        6'd8:  alpha_power = 6'h0c;
+        6'd9:  alpha_power = 6'h18;
         6'd10: alpha_power = 6'h30;
         6'd11: alpha_power = 6'h23;
         6'd12: alpha_power = 6'h05;
@@ -116,8 +115,8 @@ module tsr_pattern_syn (
   // Stage A: degrees m = n-1-j
   reg a_valid_reg;
   reg a_pass_reg;
-  reg [2:0] a_r_reg;
-  reg [2:0] a_p_reg;
+  reg [`TSR_R_W-1:0] a_r_reg;
+  reg [`TSR_P_W-1:0] a_p_reg;
   reg [SYN_W-1:0] a_base_reg;
   reg [LRBS*MAG_W-1:0] a_mag_reg;
   reg [BIT_W-1:0] a_bit_reg[0:LRBS-1];
@@ -151,7 +150,7 @@ module tsr_pattern_syn (
   reg b_valid_reg;
   reg b_pass_reg;
   reg [RMAX:1] b_root_used_reg;
-  reg [2:0] b_p_reg;
+  reg [`TSR_P_W-1:0] b_p_reg;
   reg [SYN_W-1:0] b_base_reg;
   reg [LRBS*MAG_W-1:0] b_mag_reg;
   reg [EXP_W-1:0] b_exp_reg[0:LRBS*RMAX-1];

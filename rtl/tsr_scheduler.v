@@ -35,13 +35,13 @@ module tsr_scheduler #(
     output disp_cols,
     output disp_first,
     output disp_half,
-    output [5:0] disp_n,
+    output [`TSR_IDX_W-1:0] disp_n,
     output [`TSR_ALPHA_W-1:0] disp_alpha,
     input disp_busy,
 
-    output [5:0] act_n,
-    output [2:0] act_r,
-    output [2:0] act_p,
+    output [`TSR_IDX_W-1:0] act_n,
+    output [`TSR_R_W-1:0] act_r,
+    output [`TSR_P_W-1:0] act_p,
     output act_bypass_en,
     output [`TSR_THR_W-1:0] act_thr,
     output [`TSR_BETA_W-1:0] act_beta,
@@ -64,6 +64,8 @@ module tsr_scheduler #(
 
   localparam IDX_W = `TSR_IDX_W;
   localparam WORD_W = IDX_W + 1;
+  localparam R_W = `TSR_R_W;
+  localparam P_W = `TSR_P_W;
   localparam HI_W = `TSR_HI_W;
   localparam TAG_W = `TSR_TAG_W;
   localparam ALPHA_W = `TSR_ALPHA_W;
@@ -76,8 +78,8 @@ module tsr_scheduler #(
 
   // Group spacing in cycles, minus one
   localparam TIMER_W = 7;
-  localparam [TIMER_W-1:0] II_SHORT = 7'd62;
-  localparam [TIMER_W-1:0] II_LONG = 7'd125;
+  localparam [TIMER_W-1:0] II_SHORT = `TSR_II - 1;
+  localparam [TIMER_W-1:0] II_LONG = 2 * `TSR_II - 1;
 
   // xs_zero is valid four cycles after the last done pulse
   localparam SETTLE_W = 2;
@@ -94,8 +96,8 @@ module tsr_scheduler #(
   // Active set
   reg [TAG_W-1:0] act_tag_reg;
   reg [IDX_W-1:0] act_n_reg;
-  reg [2:0] act_r_reg;
-  reg [2:0] act_p_reg;
+  reg [R_W-1:0] act_r_reg;
+  reg [P_W-1:0] act_p_reg;
   reg [HI_W-1:0] act_cap_reg;
   reg act_early_stop_reg;
   reg act_bypass_en_reg;
@@ -153,7 +155,7 @@ module tsr_scheduler #(
   wire [WORD_W-1:0] act_n_wide = {1'b0, act_n_reg};
   wire words_left = (word_base_reg < act_n_wide);
   wire [IDX_W-1:0] words_dispatched = words_left ? word_base_reg[IDX_W-1:0] : act_n_reg;
-  wire [TIMER_W-1:0] group_interval = (act_p_reg == 3'd5) ? II_LONG : II_SHORT;
+  wire [TIMER_W-1:0] group_interval = (act_p_reg == `TSR_P_TWO_PASS) ? II_LONG : II_SHORT;
   wire timer_done = (timer_reg == {TIMER_W{1'b0}});
   wire state_run = (state_reg == STATE_RUN);
   wire dispatch = state_run && !act_marked_reg && words_left && timer_done && !disp_busy;
@@ -205,13 +207,14 @@ module tsr_scheduler #(
     if (retire) begin
       rec_data[`TSR_REC_TAG] = head_tag;
       rec_data[`TSR_REC_N] = head_mode[`TSR_MODE_N];
-      rec_data[`TSR_REC_K] = head_mode[`TSR_MODE_N] - {3'd0, head_mode[`TSR_MODE_R]};
+      rec_data[`TSR_REC_K] = head_mode[`TSR_MODE_N] -
+          {{(IDX_W - R_W) {1'b0}}, head_mode[`TSR_MODE_R]};
       rec_data[`TSR_REC_LENERR] = head_len_err;
       rec_data[`TSR_REC_ABORT] = 1'b1;
     end else begin
       rec_data[`TSR_REC_TAG] = act_tag_reg;
       rec_data[`TSR_REC_N] = act_n_reg;
-      rec_data[`TSR_REC_K] = act_n_reg - {3'd0, act_r_reg};
+      rec_data[`TSR_REC_K] = act_n_reg - {{(IDX_W - R_W) {1'b0}}, act_r_reg};
       rec_data[`TSR_REC_LENERR] = act_len_err_reg;
       rec_data[`TSR_REC_ABORT] = act_marked_reg;
       rec_data[`TSR_REC_HI] = end_hi;
@@ -259,8 +262,8 @@ module tsr_scheduler #(
     if (!rst_n) begin
       act_tag_reg <= {TAG_W{1'b0}};
       act_n_reg <= {IDX_W{1'b0}};
-      act_r_reg <= 3'd0;
-      act_p_reg <= 3'd0;
+      act_r_reg <= {R_W{1'b0}};
+      act_p_reg <= {P_W{1'b0}};
       act_cap_reg <= {HI_W{1'b0}};
       act_early_stop_reg <= 1'b0;
       act_bypass_en_reg <= 1'b0;

@@ -16,14 +16,14 @@ module tsr_soft_out (
     // word start from the selector, side information from the engine
     input start,
     input start_buf,
-    input [1:0] start_slot,
+    input [`TSR_SLOT_W-1:0] start_slot,
     input start_bypass,
     input [`TSR_IDX_W-1:0] start_word,
     input [`TSR_PMAX*`TSR_POS_W-1:0] start_lrb_pos,
     input start_best_ok,
     input [`TSR_PAT_W-1:0] start_best_index,
     input [`TSR_METRIC_W-1:0] start_best_metric,
-    input [1:0] start_best_cnt,
+    input [`TSR_T_W-1:0] start_best_cnt,
     input [`TSR_TMAX*`TSR_SYM_W-1:0] start_best_deg,
     input [`TSR_TMAX*`TSR_SYM_W-1:0] start_best_val,
 
@@ -32,13 +32,13 @@ module tsr_soft_out (
     output list_half,
     input [`TSR_LANES-1:0] list_ok,
     input [`TSR_LANES*`TSR_METRIC_W-1:0] list_metric,
-    input [`TSR_LANES*2-1:0] list_cnt,
+    input [`TSR_LANES*`TSR_T_W-1:0] list_cnt,
     input [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] list_deg,
     input [`TSR_LANES*`TSR_TMAX*`TSR_SYM_W-1:0] list_val,
 
     // word buffer read port, data one cycle after the request
     output rd_en,
-    output [1:0] rd_slot,
+    output [`TSR_SLOT_W-1:0] rd_slot,
     output [`TSR_IDX_W-1:0] rd_addr,
     input [`TSR_SOFT_SYM_W-1:0] rd_data,
 
@@ -55,6 +55,9 @@ module tsr_soft_out (
   localparam LANES = `TSR_LANES;
   localparam SYM_W = `TSR_SYM_W;
   localparam IDX_W = `TSR_IDX_W;
+  localparam BIT_W = `TSR_BIT_W;
+  localparam T_W = `TSR_T_W;
+  localparam SLOT_W = `TSR_SLOT_W;
   localparam PMAX = `TSR_PMAX;
   localparam POS_W = `TSR_POS_W;
   localparam TMAX = `TSR_TMAX;
@@ -80,7 +83,7 @@ module tsr_soft_out (
 
   // Correction value of one candidate at degree m
   function [SYM_W-1:0] corr_at;
-    input [1:0] cnt;
+    input [T_W-1:0] cnt;
     input [CORR_W-1:0] deg;
     input [CORR_W-1:0] val;
     input [IDX_W-1:0] degree;
@@ -112,22 +115,22 @@ module tsr_soft_out (
 
   // Word registers, held for the whole word
   reg word_buf_reg;
-  reg [1:0] word_slot_reg;
+  reg [SLOT_W-1:0] word_slot_reg;
   reg word_bypass_reg;
   reg [IDX_W-1:0] word_index_reg;
   reg [PMAX*POS_W-1:0] word_lrb_pos_reg;
   reg word_best_ok_reg;
   reg [PAT_W-1:0] word_best_index_reg;
   reg [METRIC_W-1:0] word_best_metric_reg;
-  reg [1:0] word_best_cnt_reg;
+  reg [T_W-1:0] word_best_cnt_reg;
   reg [CORR_W-1:0] word_best_deg_reg;
   reg [CORR_W-1:0] word_best_val_reg;
 
   // Word fields that the later stages need travel with each symbol, because the next
   // word can start while the tail of this one is still in the pipeline.
   localparam TAG_SLOT_LSB = 0;
-  localparam TAG_BEST_OK_BIT = 2;
-  localparam TAG_METRIC_LSB = 3;
+  localparam TAG_BEST_OK_BIT = TAG_SLOT_LSB + SLOT_W;
+  localparam TAG_METRIC_LSB = TAG_BEST_OK_BIT + 1;
   localparam TAG_BYPASS_BIT = TAG_METRIC_LSB + METRIC_W;
   localparam TAG_INDEX_LSB = TAG_BYPASS_BIT + 1;
   localparam TAG_W = TAG_INDEX_LSB + IDX_W;
@@ -142,7 +145,7 @@ module tsr_soft_out (
   reg [IDX_W-1:0] step_sym_reg;
   reg [IDX_W-1:0] step_deg_reg;
 
-  wire two_pass = (mode_p == 3'd5);
+  wire two_pass = (mode_p == `TSR_P_TWO_PASS);
   wire step_last_half = !two_pass || step_half_reg;
   wire step_last_sym = (step_sym_reg == mode_n - 1'b1);
 
@@ -197,15 +200,15 @@ module tsr_soft_out (
   always @(*) begin
     for (q = 0; q < PMAX; q = q + 1) begin
       lrb_hits[q*SYM_W+:SYM_W] = {SYM_W{1'b0}};
-      if (q < mode_p && word_lrb_pos_reg[q*POS_W+3+:IDX_W] == step_sym_reg) begin
-        lrb_hits[q*SYM_W+:SYM_W] = {{(SYM_W - 1) {1'b0}}, 1'b1} << word_lrb_pos_reg[q*POS_W+:3];
+      if (q < mode_p && word_lrb_pos_reg[q*POS_W+BIT_W+:IDX_W] == step_sym_reg) begin
+        lrb_hits[q*SYM_W+:SYM_W] = {{(SYM_W - 1) {1'b0}}, 1'b1} << word_lrb_pos_reg[q*POS_W+:BIT_W];
       end
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       cand_diff[lane] = flips_at(
         {step_half_reg, lane[3:0]}, lrb_hits
       ) ^ corr_at(
-        list_cnt[lane*2+:2],
+        list_cnt[lane*T_W+:T_W],
         list_deg[lane*CORR_W+:CORR_W],
         list_val[lane*CORR_W+:CORR_W],
         step_deg_reg
@@ -317,7 +320,7 @@ module tsr_soft_out (
 
   // Stage 2: 4 to 1 per bit, and the soft input is requested for the last half
   assign rd_en   = quad_valid_reg && quad_last_half_reg;
-  assign rd_slot = quad_tag_reg[TAG_SLOT_LSB+:2];
+  assign rd_slot = quad_tag_reg[TAG_SLOT_LSB+:SLOT_W];
   assign rd_addr = quad_sym_reg;
 
   reg [KEY_W-1:0] bit_key[0:SYM_W-1];
@@ -388,7 +391,8 @@ module tsr_soft_out (
       if (comp_key[bit_index][KEY_NONE]) begin
         reliability[bit_index] = {{(METRIC_W - `TSR_BETA_W) {1'b0}}, beta};
       end else begin
-        reliability[bit_index] = comp_key[bit_index][METRIC_W-1:0] - min_tag_reg[TAG_METRIC_LSB+:METRIC_W];
+        reliability[bit_index] = comp_key[bit_index][METRIC_W-1:0] -
+            min_tag_reg[TAG_METRIC_LSB+:METRIC_W];
       end
     end
   end

@@ -5,21 +5,21 @@ module tsr_status_fifo (
     input clk,
     input rst_n,
 
-    input         push,
-    input  [31:0] push_data,
-    output        full,
+    input                    push,
+    input  [`TSR_STAT_W-1:0] push_data,
+    output                   full,
 
-    input         pop,
-    output        empty,
-    output [31:0] head,
-    output [ 3:0] level
+    input                          pop,
+    output                         empty,
+    output [      `TSR_STAT_W-1:0] head,
+    output [`TSR_STAT_LEVEL_W-1:0] level
 );
 
   localparam PTR_W = 3;
-  localparam LEVEL_W = 4;
+  localparam LEVEL_W = `TSR_STAT_LEVEL_W;
   localparam [LEVEL_W-1:0] DEPTH = `TSR_STATUS_DEPTH;
 
-  reg [31:0] data_reg[0:`TSR_STATUS_DEPTH-1];
+  reg [`TSR_STAT_W-1:0] data_reg[0:`TSR_STATUS_DEPTH-1];
   reg [PTR_W-1:0] write_ptr_reg;
   reg [PTR_W-1:0] read_ptr_reg;
   reg [LEVEL_W-1:0] level_reg;

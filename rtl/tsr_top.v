@@ -9,24 +9,24 @@ module tsr_top #(
     input clk,
     input rst_n,
 
-    input [11:0] s_apb_paddr,
+    input [`TSR_APB_ADDR_W-1:0] s_apb_paddr,
     input s_apb_psel,
     input s_apb_penable,
     input s_apb_pwrite,
-    input [31:0] s_apb_pwdata,
+    input [`TSR_APB_DATA_W-1:0] s_apb_pwdata,
     input [3:0] s_apb_pstrb,
     input [2:0] s_apb_pprot,
     output s_apb_pready,
-    output [31:0] s_apb_prdata,
+    output [`TSR_APB_DATA_W-1:0] s_apb_prdata,
     output s_apb_pslverr,
 
-    input [63:0] s_axis_tdata,
+    input [`TSR_BEAT_W-1:0] s_axis_tdata,
     input s_axis_tvalid,
     output s_axis_tready,
     input s_axis_tlast,
     input s_axis_tuser,
 
-    output [63:0] m_axis_tdata,
+    output [`TSR_BEAT_W-1:0] m_axis_tdata,
     output m_axis_tvalid,
     input m_axis_tready,
     output m_axis_tlast,
@@ -40,20 +40,21 @@ module tsr_top #(
   localparam REC_W = `TSR_REC_W;
   localparam IDX_W = `TSR_IDX_W;
   localparam SOFT_SYM_W = `TSR_SOFT_SYM_W;
+  localparam STAT_W = `TSR_STAT_W;
 
   // Host
   wire job_push;
   wire [TAG_W-1:0] job_push_tag;
   wire [MODE_W-1:0] job_push_mode;
   wire job_full;
-  wire [2:0] job_count;
+  wire [`TSR_JOB_CNT_W-1:0] job_count;
   wire abort_req;
   wire stat_pop;
   wire stat_empty;
-  wire [31:0] stat_head;
-  wire [3:0] stat_level;
+  wire [STAT_W-1:0] stat_head;
+  wire [`TSR_STAT_LEVEL_W-1:0] stat_level;
   wire stat_push;
-  wire [31:0] stat_data;
+  wire [STAT_W-1:0] stat_data;
   wire stat_full;
   wire decoding;
   wire len_err_event;
@@ -83,13 +84,13 @@ module tsr_top #(
   wire fill_half;
   wire [1:0] smp_wr_en;
   wire smp_wr_half;
-  wire [2*2-1:0] smp_wr_bank;
+  wire [2*`TSR_BANK_W-1:0] smp_wr_bank;
   wire [2*`TSR_ADDR_W-1:0] smp_wr_addr;
   wire [2*`TSR_SMP_SYM_W-1:0] smp_wr_data;
 
   // Dispatch and active mode
   wire disp_valid;
-  wire [`TSR_IDX_W-1:0] disp_group;
+  wire [IDX_W-1:0] disp_group;
   wire [ENGINES-1:0] disp_mask;
   wire disp_cols;
   wire disp_first;
@@ -98,8 +99,8 @@ module tsr_top #(
   wire [`TSR_ALPHA_W-1:0] disp_alpha;
   wire disp_busy;
   wire [IDX_W-1:0] act_n;
-  wire [2:0] act_r;
-  wire [2:0] act_p;
+  wire [`TSR_R_W-1:0] act_r;
+  wire [`TSR_P_W-1:0] act_p;
   wire act_bypass_en;
   wire [`TSR_THR_W-1:0] act_thr;
   wire [`TSR_BETA_W-1:0] act_beta;
@@ -132,10 +133,10 @@ module tsr_top #(
   // Output reads
   wire out_rd_en;
   wire out_rd_half;
-  wire [5:0] out_rd_row;
-  wire [3:0] out_rd_colgrp;
+  wire [IDX_W-1:0] out_rd_row;
+  wire [`TSR_OUT_GRP_W-1:0] out_rd_colgrp;
   wire out_rd_valid;
-  wire [23:0] out_rd_data;
+  wire [`TSR_OUT_SYMS*`TSR_SYM_W-1:0] out_rd_data;
 
   tsr_apb_regs u_apb_regs (
       .clk(clk),

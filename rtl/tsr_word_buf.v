@@ -4,15 +4,15 @@
 module tsr_word_buf (
     input clk,
     input wr_en,
-    input [1:0] wr_slot,
+    input [`TSR_SLOT_W-1:0] wr_slot,
     input [`TSR_IDX_W-1:0] wr_addr,
     input [`TSR_SOFT_SYM_W-1:0] wr_data,
     input rd0_en,
-    input [1:0] rd0_slot,
+    input [`TSR_SLOT_W-1:0] rd0_slot,
     input [`TSR_IDX_W-1:0] rd0_addr,
     output [`TSR_SOFT_SYM_W-1:0] rd0_data,
     input rd1_en,
-    input [1:0] rd1_slot,
+    input [`TSR_SLOT_W-1:0] rd1_slot,
     input [`TSR_IDX_W-1:0] rd1_addr,
     output [`TSR_SOFT_SYM_W-1:0] rd1_data
 );
@@ -42,7 +42,7 @@ module tsr_word_buf (
 
   // Read ports
   function [WIDTH-1:0] read_entry;
-    input [1:0] slot;
+    input [`TSR_SLOT_W-1:0] slot;
     input [`TSR_IDX_W-1:0] addr;
     begin
       read_entry = {WIDTH{1'b0}};

@@ -9,13 +9,13 @@ module tsr_xsyn_acc #(
 ) (
     input clk,
     input rst_n,
-    input [5:0] act_n,
-    input [2:0] act_r,
+    input [`TSR_IDX_W-1:0] act_n,
+    input [`TSR_R_W-1:0] act_r,
     input start,
     input [ENGINES-1:0] wr_valid,
-    input [ENGINES*6-1:0] wr_word,
-    input [ENGINES*6-1:0] wr_sym,
-    input [ENGINES*6-1:0] wr_dec,
+    input [ENGINES*`TSR_IDX_W-1:0] wr_word,
+    input [ENGINES*`TSR_IDX_W-1:0] wr_sym,
+    input [ENGINES*`TSR_SYM_W-1:0] wr_dec,
     output zero
 );
 
@@ -23,6 +23,8 @@ module tsr_xsyn_acc #(
 
   localparam SYM_W = `TSR_SYM_W;
   localparam SYN_W = `TSR_SYN_W;
+  localparam IDX_W = `TSR_IDX_W;
+  localparam R_W = `TSR_R_W;
   localparam SYNDROMES = `TSR_RMAX;
   localparam ENTRIES = `TSR_NMAX;
   localparam COUNT_W = $clog2(ENGINES + 1);
@@ -30,9 +32,9 @@ module tsr_xsyn_acc #(
   // The engines of a group write in lockstep, so engine 0 gives the index for all of them.
   // act_n, wr_word and the other indices are only read by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [5:0] unused_n = act_n;
-  wire [ENGINES*6-1:0] unused_word = wr_word;
-  wire [ENGINES*6-1:0] unused_sym = wr_sym;
+  wire [IDX_W-1:0] unused_n = act_n;
+  wire [ENGINES*IDX_W-1:0] unused_word = wr_word;
+  wire [ENGINES*IDX_W-1:0] unused_sym = wr_sym;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // alpha^x for a constant exponent below 63
@@ -96,7 +98,7 @@ module tsr_xsyn_acc #(
   always @(posedge clk) begin
     if (wr_valid[0]) begin
       stage_count_reg <= in_count;
-      stage_index_reg <= wr_sym[SYM_W-1:0];
+      stage_index_reg <= wr_sym[IDX_W-1:0];
       stage_term_reg  <= in_term;
     end
   end
@@ -168,7 +170,7 @@ module tsr_xsyn_acc #(
   always @* begin : mask_by_r
     integer l;
     for (l = 1; l <= SYNDROMES; l = l + 1) begin
-      syndrome_mask[(l-1)*SYM_W+:SYM_W] = {SYM_W{act_r >= l[2:0]}};
+      syndrome_mask[(l-1)*SYM_W+:SYM_W] = {SYM_W{act_r >= l[R_W-1:0]}};
     end
   end
 
