@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-Tsurugi-TPC is checked at five levels: the reference model's own tests, unit testbenches of each block, top-level cases of the whole decoder, formal proofs of the store and scheduler, and deliberate faults (mutants) that the tests must catch. Line, branch and cover-point coverage is measured over the unit testbenches and the top-level cases together. Bound SystemVerilog checkers (rtl/sva) run in every unit and top-level simulation and fail the test on any violation.
+Tsurugi-TPC is checked at five levels: the reference model's own tests, unit testbenches of each block, top-level cases of the whole decoder, formal proofs of the store, input, scheduler and queues, and deliberate faults (mutants) that the tests must catch. Line, branch and cover-point coverage is measured over the unit testbenches and the top-level cases together. Bound SystemVerilog checkers (rtl/sva) run in every unit and top-level simulation and fail the test on any violation.
 
 Expected values never come from the RTL. Decoding results come from the bit-exact model of the chapter "Decoding algorithm", which is itself checked against galois and against a floating-point Chase-Pyndiah decoder. Register, stream and job behaviour comes from the chapter "Interface specification", coded by hand in the testbenches.
 
@@ -19,7 +19,8 @@ unit testbenches       each block at its own ports, at full rate,      the model
                                                                        neighbours (host, store, scheduler)
 top-level cases        whole frames through APB and both streams,      the model: every output beat, every status word
                        aborts, resets, errors and backpressure         and every extrinsic write of every engine
-formal proofs          bank conflicts, dispatch and input banking      properties of the checkers
+formal proofs          bank conflicts, dispatch, queue order and       properties of the checkers
+                       frame progress
 mutants                that a named test fails on each planted fault   the tests above
 coverage               lines, branches and the cover points below      the targets of the requirements
 =====================  ==============================================  ===================================================
@@ -48,6 +49,8 @@ engine      whole engine (p = 3, 4, 5)                every extrinsic and decisi
 sched       scheduler                                 dispatch order, barriers, early stop, cap, records and aborts
                                                       at every point of a frame, with behavioural neighbours
 xsyn        cross-syndrome accumulator                syndromes and the zero flag against direct computation
+reset_x     whole block                               from unknown values, one reset cycle leaves every control output
+                                                      known and idle, and every register reads its reset value
 ==========  ========================================  ================================================================
 
 Top-level cases
@@ -66,7 +69,7 @@ The init_random_* cases start the block from random register contents instead of
 Formal proofs
 -------------
 
-``make formal`` runs four SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), and the status FIFO against an ideal queue (PDR). The set takes under a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
+``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The set takes about a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
 
 Mutants
 -------
