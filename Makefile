@@ -91,9 +91,9 @@ clean:
 
 # Layout of each unit and the engine at 480 MHz, both corners, with the routed netlist proved against the RTL (see pnr/README.rst)
 PNR_UNITS ?= tsr_input tsr_apb_regs tsr_status_fifo tsr_scheduler tsr_output tsr_lrb_sorter tsr_front_end \
-  tsr_job_queue tsr_alg_lane tsr_pattern_syn tsr_soft_out tsr_xsyn_acc tsr_cand_select tsr_word_buf tsr_engine
+  tsr_job_queue tsr_alg_lane tsr_frame_store tsr_pattern_syn tsr_soft_out tsr_xsyn_acc tsr_cand_select tsr_word_buf tsr_engine
 
-# The frame store is laid out on its own, at a lower utilization that leaves room for its RAM macros (see pnr/README.rst)
+# The frame store is laid out at a lower utilization that leaves room for its RAM macros (see pnr/README.rst)
 pnr-tsr_frame_store: PNR_FLOW_ARGS := CORE_UTILIZATION=25
 
 .PHONY: pnr

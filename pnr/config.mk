@@ -29,6 +29,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
+# The frame store's register files are left sideways on M4, never through a via from M5 (see README.rst)
+ifeq ($(DESIGN_NAME),tsr_frame_store)
+export PRE_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)frame_store_pin_access.tcl
+endif
+
 # Hold is repaired with a margin that covers the change from global to detailed routing
 export HOLD_SLACK_MARGIN ?= 20
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
