@@ -66,6 +66,11 @@ The sweep cases (host_random_sweep_*) draw each job's whole mode from the legal 
 
 The init_random_* cases start the block from random register contents instead of X, with p = 3, 4 and 5, early stop on and off, and an abort and a reset in one of them. The simulator's option for this is kept with the tool settings. The testbench fails such a case if the state is still X before the first clock edge.
 
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. One top-level case (p4_n63_r7 by default) then runs through tb_top against the model. The gate build leaves out the bound checkers and the testbench's probes of RTL internals, so cases with aborts, or with events timed on internal counts, do not run there. dv/gate/README.rst gives the details.
+
 Formal proofs
 -------------
 
@@ -88,7 +93,7 @@ An exclusion names a file, a line or range and the reason, one per line in dv/co
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the two exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
+The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -96,24 +101,24 @@ file                lines            branches
 tsr_apb_regs.v      81/81            67/67
 tsr_cand_select.v   65/65            20/20
 tsr_engine.v        120/120          54/54
-tsr_frame_store.v   140/140          55/55
+tsr_frame_store.v   142/142          55/55
 tsr_front_end.v     71/71            32/32
 tsr_gf.vh           24/24            6/6
-tsr_input.v         74/74            39/39
+tsr_input.v         75/75            41/41
 tsr_job_queue.v     31/31            14/14
 tsr_lane_sweep.v    130/130          60/60
 tsr_locator.v       63/63            22/22
 tsr_lrb_sorter.v    62/62            28/28
-tsr_output.v        83/83            50/50
+tsr_output.v        101/101          53/53
 tsr_pattern_syn.v   128/128          84/84
 tsr_ram_1r1w.v      3/3              2/2
 tsr_ram_1rw.v       6/6              4/4
-tsr_scheduler.v     155/155          64/64
-tsr_soft_out.v      187/187          55/55
+tsr_scheduler.v     156/156          64/64
+tsr_soft_out.v      188/188          55/55
 tsr_status_fifo.v   14/14            8/8
 tsr_word_buf.v      22/22            16/16
 tsr_xsyn_acc.v      76/76            22/22
-total               1535/1535 100%   702/702 100%
+total               1558/1558 100%   707/707 100%
 ==================  ===============  ===============
 
 =================  ========  ============================================================
@@ -121,6 +126,8 @@ file               lines     reason
 =================  ========  ============================================================
 rtl/tsr_gf.vh      30-45     gf_inv is called by no RTL module, so it builds no logic
 rtl/tsr_gf.vh      65-76     gf_exp_mul is called only by the lane checker
+rtl/tsr_input.v    164-165   the default arm returns an unused state encoding to idle
+rtl/tsr_output.v   221-222   the default arm returns an unused state encoding to idle
 =================  ========  ============================================================
 
 Cover points
