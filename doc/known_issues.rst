@@ -6,8 +6,14 @@ Every failing test, missed target, feature not yet built and known weakness of t
 ==================================  ==============================================================
 item                                reason
 ==================================  ==============================================================
-layout of the large blocks          make pnr lays out the fourteen leaf units, but not the frame store with its 80 RAM macros, the engine or the top, so their routed timing and equivalence are not checked
-gate-level simulation               the synthesized netlist has not run a top-level test, and its reset from unknown values has not been simulated
-full queue in random traffic        the random host cases wait on LEVEL before each submit, so a refused submit to a full queue is covered only by its directed case
+top layout                          the top is laid out only as its units and the engine, so the top's own glue logic has no routed timing
+gate-level checks                   make gatesim runs the reset test and one top-level case on the netlist, but the gate build leaves out the bound checkers and the testbench's probes of RTL internals, so cases with aborts or events timed on internal counts cannot run there
+aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
+input beat into the sample RAMs     an accepted beat reaches the pins of the sample RAM macros in the same cycle, about twelve logic levels after the 625 ps input delay. The routed frame store and input unit meet it on their own, but the path across the two has no routed timing while the top is not laid out
+paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and m_axis_tready reaches the output's beat register through its shifter. rst_n gates four outputs as the interface requires. An integrator must budget these paths
+port drive and load                 the constraint files set no driving cell or load on the ports, so the port timing assumes ideal drivers and no load
+formatting                          the RTL is formatted with Verible, but no CI target checks it
+second DRC check                    make pnr passes a block on the router's own DRC report. OpenROAD's detailed-route DRC check, run once by hand on the final layouts, reported 166 violations on the frame store and 31 on tsr_alg_lane, single nets spread over the die, which were not investigated
+hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 ==================================  ==============================================================
