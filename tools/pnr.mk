@@ -1,6 +1,10 @@
 # Synthesis, layout and equivalence proof of one unit for make pnr
 PNR_CORES ?= 2
 PNR_EQ_WALL ?= 1800
+
+# Parameters of the block's top module (NAME=VALUE), for synthesis and the reference alike
+PNR_PARAMS ?=
+
 PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 
 pnr_work = $(abspath $(BUILD)/pnr/$(1))
@@ -9,7 +13,7 @@ pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 # $(1) unit, $(2) its work folder
 PNR_SYNTH = gatesyn --top $(1) $(foreach l,$(PNR_LIBS),--lib $(l)) \
   $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc pnr/constraint.sdc --same-polarity \
-  --threads $(PNR_CORES) --stages $(2)/eq/in/stages -o $(2)/$(1).v -f $(RTL_F)
+  $(foreach g,$(PNR_PARAMS),-G $(g)) --threads $(PNR_CORES) --stages $(2)/eq/in/stages -o $(2)/$(1).v -f $(RTL_F)
 
 # The flow takes the netlist as it is; -o keeps its own synthesis from running again
 PNR_LAYOUT = mkdir -p $(call pnr_results,$(1)) && \
@@ -21,7 +25,7 @@ PNR_LAYOUT = mkdir -p $(call pnr_results,$(1)) && \
     -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
 
 # Reference from the RTL, the routed netlist beside it, and the job; eqcheck wants its inputs one folder down
-PNR_EQ_REF = gatesyn ref --top $(1) $(foreach l,$(ASAP7_MACRO_LIBS),--lib $(l)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
+PNR_EQ_REF = gatesyn ref --top $(1) $(foreach l,$(ASAP7_MACRO_LIBS),--lib $(l)) $(foreach g,$(PNR_PARAMS),-G $(g)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
 
 PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
   printf '%s\n' \
