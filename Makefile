@@ -89,12 +89,17 @@ synth:
 clean:
 	rm -rf $(BUILD)
 
-# Layout of each unit and the engine at 480 MHz, both corners, with the routed netlist proved against the RTL (see pnr/README.rst)
+# Layout of each unit, the engine and the top at 480 MHz, both corners, with the routed netlist proved against the RTL (see pnr/README.rst)
 PNR_UNITS ?= tsr_input tsr_apb_regs tsr_status_fifo tsr_scheduler tsr_output tsr_lrb_sorter tsr_front_end \
-  tsr_job_queue tsr_alg_lane tsr_frame_store tsr_pattern_syn tsr_soft_out tsr_xsyn_acc tsr_cand_select tsr_word_buf tsr_engine
+  tsr_job_queue tsr_alg_lane tsr_frame_store tsr_pattern_syn tsr_soft_out tsr_xsyn_acc tsr_cand_select tsr_word_buf tsr_engine \
+  tsr_top
 
 # The frame store is laid out at a lower utilization that leaves room for its RAM macros (see pnr/README.rst)
 pnr-tsr_frame_store: PNR_FLOW_ARGS := CORE_UTILIZATION=25
+
+# The top is laid out with one engine, with room for the frame store's RAM macros (see pnr/README.rst)
+pnr-tsr_top: PNR_PARAMS := ENGINES=1
+pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30
 
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))

@@ -29,8 +29,9 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 5 5
 export GDS_ALLOW_EMPTY = fake.*
 
-# The frame store's register files are left sideways on M4, never through a via from M5 (see README.rst)
-ifeq ($(DESIGN_NAME),tsr_frame_store)
+# The register files are left sideways on M4, never through a via from M5 (see README.rst)
+PNR_REGISTER_FILE_BLOCKS = tsr_frame_store tsr_top
+ifneq ($(filter $(DESIGN_NAME),$(PNR_REGISTER_FILE_BLOCKS)),)
 export PRE_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)frame_store_pin_access.tcl
 endif
 
