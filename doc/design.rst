@@ -470,7 +470,7 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
 Notes for layout
 ----------------
 
-A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store and the engine on their own, but the top has no routed timing. Three kinds of path deserve attention on the chip:
+A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. Three kinds of path deserve attention on the chip:
 
 - The sweep's valid and degree registers of each engine fan out to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
 - The input writes s_axis_tdata into the sample macros in the cycle it arrives, and s_axis_tvalid gates their chip enables. The input delay budget therefore covers a path into the macros.
