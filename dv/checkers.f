@@ -4,6 +4,6 @@ rtl/sva/tsr_host_sva.sv
 rtl/sva/tsr_lane_sva.sv
 rtl/sva/tsr_sched_sva.sv
 rtl/sva/tsr_store_sva.sv
-rtl/sva/tsr_ram_sva.sv
+rtl/sva/tsr_ram_1rw_sva.sv
 rtl/sva/tsr_job_queue_fv_twin_sva.sv
 rtl/sva/tsr_sched_fv_twin_sva.sv

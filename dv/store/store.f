@@ -6,5 +6,5 @@ rtl/tsr_frame_store.v
 rtl/tsr_output.v
 -f dv/macros.f
 rtl/sva/tsr_store_sva.sv
-rtl/sva/tsr_ram_sva.sv
+rtl/sva/tsr_ram_1rw_sva.sv
 dv/store/tb_store.sv
