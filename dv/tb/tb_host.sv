@@ -212,10 +212,7 @@ module tb_host (
   endtask
 
   task automatic check_read(input logic [11:0] addr, input logic [31:0] value, input string what);
-    logic [31:0] data;
-    logic slverr;
-    access (1'b0, addr, 32'h0, 4'h0, data, slverr);
-    if (slverr !== 1'b0 || data !== value) fail($sformatf("%s: read %h pslverr %b, expected %h", what, data, slverr, value));
+    check_masked(addr, value, '1, what);
   endtask
 
   task automatic check_masked(input logic [11:0] addr, input logic [31:0] value, input logic [31:0] mask,
