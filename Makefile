@@ -52,7 +52,8 @@ test-units:
 	$(PYTHON) dv/run_units.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 test-top:
-	$(PYTHON) dv/run_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' \
+	  --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 	$(PYTHON) dv/tests/figures.py
 
 # Bit errors of the design against the floating-point decoder at three points of the waterfall

@@ -9,7 +9,7 @@ Verilator and every case runs on that binary.
 
 A case with "random_init" starts the block from random register contents.
 The simulator's option for that is a template with {seed} and {module}
-(--random-init), by default the SIM_RANDOM_INIT line of the tool settings.
+(--random-init), which make takes from SIM_RANDOM_INIT of the tool settings.
 Verilator randomizes every run and only takes the seed from the case.
 
 --sweep N runs each mode-sweep case (a "random" block with "modes": "sweep")
@@ -30,7 +30,6 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CASES = os.path.join("dv", "tests", "cases")
 KNOWN_ISSUES = os.path.join("doc", "known_issues.rst")
 FILE_LISTS = ["rtl/tsr.f", "dv/macros.f", "dv/checkers.f", "dv/tb/tb.f"]
-TOOL_SETTINGS = os.path.join("tools", "tools.mk")
 TOP = "tb_top"
 DUT = "tsr_top"
 TESTS_DIR = os.path.join("build", "tests")
@@ -65,19 +64,6 @@ def load_cases(names, smoke):
     elif smoke:
         cases = {name: case for name, case in cases.items() if case.get("smoke")}
     return cases
-
-
-def tool_setting(name):
-    """A simple variable of the tool settings, or None when it is not set there."""
-    path = os.path.join(ROOT, TOOL_SETTINGS)
-    if not os.path.exists(path):
-        return None
-    with open(path) as handle:
-        for line in handle:
-            match = re.match(rf"{name}\s*:?=\s*(.*?)\s*$", line)
-            if match:
-                return match.group(1)
-    return None
 
 
 def sweep_cases(cases, seeds):
@@ -119,6 +105,48 @@ def run_logged(command, log_path, timeout, cwd=ROOT):
     return code, time.time() - started
 
 
+def join_option_values(argv, options):
+    """The command line with each of these options joined to its value.
+
+    The values start with a dash, which argparse would take for an option.
+    """
+    joined = []
+    words = iter(argv)
+    for word in words:
+        if word in options:
+            word = f"{word}={next(words, '')}"
+        joined.append(word)
+    return joined
+
+
+def generate_case(case_file, out_dir):
+    """Stimulus and expected files of a case into out_dir; returns error text or None."""
+    code, _ = run_logged([sys.executable, os.path.join("dv", "gen_case.py"), case_file, "--out", out_dir],
+                         os.path.join(ROOT, out_dir, "gen.log"), timeout=GEN_TIMEOUT)
+    if code is None:
+        return f"case generation timed out after {GEN_TIMEOUT} s (gen.log)"
+    if code != 0:
+        return "case generation failed (gen.log)"
+    return None
+
+
+def read_verdict(log_path, name, code, timeout):
+    """(passed, reason) of a run from its verdict line and exit code (None after a time-out)."""
+    with open(log_path, errors="replace") as handle:
+        log = handle.read()
+    passed = re.search(rf"^TEST PASSED {re.escape(name)}\s*$", log, re.M)
+    failed = re.search(rf"^TEST FAILED {re.escape(name)}: (.*)$", log, re.M)
+    if code is None:
+        return False, f"time-out after {timeout} s"
+    if failed:
+        return False, failed.group(1).strip()
+    if not passed:
+        return False, f"no verdict line, exit code {code}"
+    if code != 0:
+        return False, f"verdict PASSED but exit code {code}"
+    return True, ""
+
+
 def simulator_command(args, case, out_dir):
     seed = str(case.get("seed", 1))
     plusargs = [f"+case={out_dir}", f"+seed={seed}"]
@@ -135,8 +163,8 @@ def simulator_command(args, case, out_dir):
     if init_seed is not None:
         template = getattr(args, "random_init", None)
         if not template:
-            raise RuntimeError(f"the case asks for a random start state, but no --random-init option is known "
-                               f"(SIM_RANDOM_INIT in {TOOL_SETTINGS})")
+            raise RuntimeError("the case asks for a random start state, but no --random-init option was given "
+                               "(make passes SIM_RANDOM_INIT of the tool settings)")
         params += shlex.split(template.replace("{seed}", str(init_seed)).replace("{module}", DUT))
     if args.sim_template:
         files = " ".join(f"{args.filelist_opt} {path}" for path in FILE_LISTS)
@@ -171,28 +199,14 @@ def run_case(args, name, case):
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
     case_file = case.get("case_file", os.path.join(CASES, name + ".json"))
 
-    code, _ = run_logged([sys.executable, os.path.join("dv", "gen_case.py"), case_file, "--out", out_dir],
-                         os.path.join(ROOT, out_dir, "gen.log"), timeout=GEN_TIMEOUT)
-    if code is None:
-        return False, f"case generation timed out after {GEN_TIMEOUT} s (gen.log)", 0.0
-    if code != 0:
-        return False, "case generation failed (gen.log)", 0.0
+    error = generate_case(case_file, out_dir)
+    if error:
+        return False, error, 0.0
 
     log_path = os.path.join(ROOT, out_dir, "verilator.log" if args.verilator else "sim.log")
     code, seconds = run_logged(simulator_command(args, case, out_dir), log_path, timeout=args.timeout)
-    with open(log_path, errors="replace") as handle:
-        log = handle.read()
-    passed = re.search(rf"^TEST PASSED {re.escape(name)}\s*$", log, re.M)
-    failed = re.search(rf"^TEST FAILED {re.escape(name)}: (.*)$", log, re.M)
-    if code is None:
-        return False, f"time-out after {args.timeout} s", seconds
-    if failed:
-        return False, failed.group(1).strip(), seconds
-    if not passed:
-        return False, f"no verdict line, exit code {code}", seconds
-    if code != 0:
-        return False, f"verdict PASSED but exit code {code}", seconds
-    return True, "", seconds
+    passed, reason = read_verdict(log_path, name, code, args.timeout)
+    return passed, reason, seconds
 
 
 def main():
@@ -205,18 +219,10 @@ def main():
     parser.add_argument("--smoke", action="store_true", help="only the cases marked smoke")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per case")
-    parser.add_argument("--random-init", default=tool_setting("SIM_RANDOM_INIT"),
+    parser.add_argument("--random-init",
                         help="simulator options for a random start state, with {seed} and {module}")
     parser.add_argument("--sweep", type=int, metavar="SEEDS", help="run the mode-sweep cases with SEEDS new seeds each")
-    # The values of these options start with a dash, which argparse would
-    # take for an option, so each value is joined to its option first.
-    argv = []
-    words = iter(sys.argv[1:])
-    for word in words:
-        if word in ("--filelist-opt", "--random-init"):
-            word = f"{word}={next(words, '')}"
-        argv.append(word)
-    args = parser.parse_args(argv)
+    args = parser.parse_args(join_option_values(sys.argv[1:], ("--filelist-opt", "--random-init")))
     if not args.verilator and not args.sim_cmd and not args.sim_template:
         parser.error("give --sim-cmd, --sim-template or --verilator")
 

@@ -9,7 +9,7 @@ import shlex
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-from run_tests import CASES, ROOT, run_logged  # noqa: E402
+from run_tests import CASES, ROOT, generate_case, join_option_values, read_verdict, run_logged  # noqa: E402
 
 GATE_DEFINE = "TSR_GATE"
 NETLIST_TOP = "tsr_top_netlist"
@@ -18,7 +18,6 @@ WRAPPER = "dv/gate/tsr_top_gate.v"
 RESET_TEST = "reset_x"
 RESET_FILES = ["dv/macros.f", "dv/gate/tb_reset_x.f"]
 TOP_FILES = ["dv/macros.f", "dv/tb/tb.f"]
-GEN_TIMEOUT = 900
 
 
 def fill(template, filelist_opt, file_lists, top, seed, plusargs):
@@ -66,20 +65,10 @@ def build_and_run(args, netlist_list, file_lists, top, seed, plusargs, folder, n
     sim_log = os.path.join(folder, "sim.log")
     command = fill(args.sim_template, args.filelist_opt, lists, top, seed, plusargs)
     code, run_seconds = run_logged(command, sim_log, timeout=args.timeout)
-    with open(sim_log, errors="replace") as handle:
-        log = handle.read()
-    passed = re.search(rf"^TEST PASSED {re.escape(name)}\s*$", log, re.M)
-    failed = re.search(rf"^TEST FAILED {re.escape(name)}: (.*)$", log, re.M)
-    where = os.path.relpath(sim_log, ROOT)
-    if code is None:
-        return False, f"time-out after {args.timeout} s ({where})", build_seconds, run_seconds
-    if failed:
-        return False, f"{failed.group(1).strip()} ({where})", build_seconds, run_seconds
+    passed, reason = read_verdict(sim_log, name, code, args.timeout)
     if not passed:
-        return False, f"no verdict line, exit code {code} ({where})", build_seconds, run_seconds
-    if code != 0:
-        return False, f"verdict PASSED but exit code {code} ({where})", build_seconds, run_seconds
-    return True, "", build_seconds, run_seconds
+        reason = f"{reason} ({os.path.relpath(sim_log, ROOT)})"
+    return passed, reason, build_seconds, run_seconds
 
 
 def run_reset(args, netlist_list, build):
@@ -97,10 +86,9 @@ def run_case(args, netlist_list, build, name):
 
     folder = os.path.join(build, "tests", name)
     os.makedirs(folder, exist_ok=True)
-    command = [sys.executable, os.path.join("dv", "gen_case.py"), case_file, "--out", folder]
-    code, _ = run_logged(command, os.path.join(folder, "gen.log"), timeout=GEN_TIMEOUT)
-    if code != 0:
-        return False, "case generation failed or timed out (gen.log)", 0.0, 0.0
+    error = generate_case(case_file, folder)
+    if error:
+        return False, error, 0.0, 0.0
 
     seed = case.get("seed", 1)
     plusargs = [f"+case={folder}", f"+seed={seed}"]
@@ -117,13 +105,7 @@ def main():
     parser.add_argument("--filelist-opt", default="-f")
     parser.add_argument("--build-dir", default=os.path.join("build", "gatesim"))
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build and per run")
-    # A value that starts with a dash would be taken for an option, so it is joined first.
-    argv = sys.argv[1:]
-    for index in range(len(argv) - 1):
-        if argv[index] == "--filelist-opt":
-            argv[index : index + 2] = [f"--filelist-opt={argv[index + 1]}"]
-            break
-    args = parser.parse_args(argv)
+    args = parser.parse_args(join_option_values(sys.argv[1:], ("--filelist-opt",)))
 
     build = os.path.join(ROOT, args.build_dir)
     os.makedirs(build, exist_ok=True)

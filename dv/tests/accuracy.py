@@ -108,10 +108,9 @@ def run_part(sim_args, name, case_path, case, count, timeout):
     """Simulate one generated case; returns RTL information per frame or raises."""
     out_dir = os.path.join(OUT, name)
     os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
-    code, _ = run_tests.run_logged([sys.executable, os.path.join("dv", "gen_case.py"), case_path, "--out", out_dir],
-                                   os.path.join(ROOT, out_dir, "gen.log"), timeout=run_tests.GEN_TIMEOUT)
-    if code != 0:
-        raise RuntimeError(f"{name}: case generation failed ({out_dir}/gen.log)")
+    error = run_tests.generate_case(case_path, out_dir)
+    if error:
+        raise RuntimeError(f"{name}: {error} in {out_dir}")
     capture = os.path.join(ROOT, out_dir, "out_rtl.txt")
     if os.path.exists(capture):
         os.remove(capture)
@@ -137,12 +136,7 @@ def main():
     parser.add_argument("--frames", type=int, default=FRAMES, help="frames per point")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per simulation")
-    argv = sys.argv[1:]
-    for index in range(len(argv) - 1):
-        if argv[index] == "--filelist-opt":
-            argv[index : index + 2] = [f"--filelist-opt={argv[index + 1]}"]
-            break
-    args = parser.parse_args(argv)
+    args = parser.parse_args(run_tests.join_option_values(sys.argv[1:], ("--filelist-opt",)))
     if not args.model_only and not (args.sim_cmd or args.sim_template or args.verilator):
         parser.error("give --sim-cmd, --sim-template or --verilator, or --model-only")
     sim_args = types.SimpleNamespace(verilator=args.verilator, sim_template=args.sim_template,
