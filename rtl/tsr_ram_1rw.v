@@ -91,6 +91,67 @@ module tsr_ram_1rw #(
       end
 
       assign rd_data = part_rd_data[rd_part_reg*8+:WIDTH];
+    end else if (DEPTH == 128 && WIDTH == 64) begin : g_ram128x64
+      fakeram7_128x64 u_macro (
+          .clk(clk),
+          .ce_in(ce),
+          .we_in(we),
+          .addr_in(addr),
+          .wd_in(wr_data),
+          .rd_out(rd_data)
+      );
+    end else if (DEPTH == 512 && WIDTH == 32) begin : g_ram512x32
+      localparam PARTS = 2;
+      localparam PART_ADDR_W = 8;
+
+      wire [PARTS*32-1:0] part_rd_data;
+      reg rd_part_reg;
+      wire part = addr[ADDR_W-1];
+
+      genvar p;
+      for (p = 0; p < PARTS; p = p + 1) begin : g_part
+        fakeram7_256x32 u_macro (
+            .clk(clk),
+            .ce_in(ce && (part == p)),
+            .we_in(we),
+            .addr_in(addr[PART_ADDR_W-1:0]),
+            .wd_in(wr_data),
+            .rd_out(part_rd_data[p*32+:32])
+        );
+      end
+
+      always @(posedge clk) begin
+        if (ce && !we) begin
+          rd_part_reg <= part;
+        end
+      end
+
+      assign rd_data = part_rd_data[rd_part_reg*32+:32];
+    end else if (DEPTH == 256 && WIDTH == 40) begin : g_ram256x40
+      // Two macros side by side; the upper one holds bits 39:32
+      wire [31:0] high_rd_data;
+      wire [31:0] high_wr_data = {24'd0, wr_data[39:32]};
+      wire [23:0] unused_high_rd_data = high_rd_data[31:8];
+
+      fakeram7_256x32 u_macro_low (
+          .clk(clk),
+          .ce_in(ce),
+          .we_in(we),
+          .addr_in(addr),
+          .wd_in(wr_data[31:0]),
+          .rd_out(rd_data[31:0])
+      );
+
+      fakeram7_256x32 u_macro_high (
+          .clk(clk),
+          .ce_in(ce),
+          .we_in(we),
+          .addr_in(addr),
+          .wd_in(high_wr_data),
+          .rd_out(high_rd_data)
+      );
+
+      assign rd_data[39:32] = high_rd_data[7:0];
     end else begin : g_unsupported
       // No macro fits this shape. The missing module stops elaboration here.
       tsr_ram_1rw_shape_has_no_macro u_error ();
