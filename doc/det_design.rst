@@ -1,0 +1,120 @@
+Read detector design
+====================
+
+The read detector works on stripes of four rows. Past the input, every unit takes one stripe at a time, one stripe column (four cells) a cycle, and all units run at once on different stripes. The units pass stripes through rings of RAM slots, and the sequencer starts each unit on a stripe only when the slots it reads are complete and the slot it writes is free, so no two units ever meet on a RAM port.
+
+::
+
+   APB --> apb_regs: staging, job queue (2), status FIFO (4), irq
+              | jobs                                     ^ status
+              v                                          |
+   samples --> input --> raw ring --> equalizer --> z ring --+--> stage 1 --> LLR ring 1 --+
+                (4 slots x 2 banks)              (8 slots)   |                             |
+                                                             +--> stage 2 <----------------+--> output --> LLRs
+                                                             |        --> LLR ring 2 ------+      ^
+                                                             +--> stage 3 <----------------+      |
+                                                                      --> LLR ring 3 -------------+
+                       seq: page contexts, slot states, stripe starts
+
+Units
+-----
+
+===================  ==============================================================================
+module               job
+===================  ==============================================================================
+tsr_det_top          wires the units, rings and host interface
+tsr_det_apb_regs     APB registers, staging, two-entry job queue, four-entry status FIFO, interrupt
+tsr_det_input        stream unpacking, start mark and length check, row words into the raw ring
+tsr_det_equalizer    5 x 5 FIR of one stripe column a cycle from the raw ring into the z ring
+tsr_det_stage        cancellation, estimates and four row detectors; one instance per stage
+tsr_det_row_det      max-log-MAP along one row, one cell a cycle, sliding windows of 16
+tsr_det_output       gain and saturation, stripe-to-raster transposition, twelve LLRs a beat
+tsr_det_seq          page contexts, ring slot states, stripe starts and releases
+tsr_det_ring         a ring of single-port RAM slots with several read and write ports
+===================  ==============================================================================
+
+Widths, register offsets and the packed mode are named in tsr_det_defs.vh. The estimate table of the chapter "Read detector algorithm" is the generated function tsr_det_est in tsr_det_est_table.vh.
+
+Memories
+--------
+
+Every ring slot is its own tsr_ram_1rw, so concurrent units never share a RAM port. A read returns its data in the next cycle, and the data is valid only in that cycle.
+
+==================  =====  =====================  =========================  ================================
+ring                slots  RAM a slot             word                       address
+==================  =====  =====================  =========================  ================================
+raw                 4 x 2  128 x 64 (one macro)   eight samples of one row   row bit 1 in [6], word in [5:0]
+z                   8      512 x 32 (two macros)  one stripe column          column
+LLR, one a stage    5      512 x 32 (two macros)  one stripe column          column
+output transpose    2      256 x 40 (two macros)  eight 5-bit LLRs of a row  row in [7:6], word in [5:0]
+==================  =====  =====================  =========================  ================================
+
+Raw slot p has two banks, 2p for the even rows of its stripe and 2p + 1 for the odd rows, so the raw ring has eight banks numbered 0 to 7. Word w of a row holds columns 8w to 8w + 7, column 8w + k in bits [8k+7:8k]; columns past W - 1 are written as zero. A stripe column word holds row i of the stripe (row 4k + i) in bits [8i+7:8i]. Rows of a partial last stripe past H - 1 are never read, because every unit treats them as outside the page.
+
+Stripe handshake
+----------------
+
+The sequencer starts the equalizer, each stage and the output with the same handshake. A unit raises ready when it can take a new stripe. The sequencer pulses start with the page context, the stripe index within the page, a flag for the page's last stripe and the slots to use. The unit then reports, in the order of its starts, rd_done in the cycle of the last read of a stripe, after which its input slots may be released, and wr_done in the cycle of the last write of a stripe, after which its output slot is complete. A unit may take the next start before the last stripe's writes are done, which lets the row detectors stream across stripe ends.
+
+===================  =====  ==========================================================================
+signal               dir    meaning
+===================  =====  ==========================================================================
+ready                out    a start is taken in this cycle
+start                in     one-cycle pulse, only while ready
+start_ctx            in     page context, 0 or 1
+start_stripe[7:0]    in     stripe index k within the page
+start_last           in     k is the page's last stripe
+start_*_slot         in     slots of the unit's rings (below)
+rd_done              out    last read of the oldest stripe with reads outstanding
+wr_done              out    last write of the oldest stripe with writes outstanding (not the output)
+===================  =====  ==========================================================================
+
+The sequencer gives each unit both contexts' modes (ctx_mode, two packed modes of TSR_DET_MODE_BITS, context c at [c*338 +: 338]), and a unit latches what it needs at start.
+
+Ring ports
+----------
+
+A ring port is a set of parallel buses, port i at [i*N +: N] of each: rd_en, rd_slot, rd_addr and rd_data for reads, wr_en, wr_slot, wr_addr and wr_data for writes. tsr_det_ring takes parameters SLOTS, SLOT_W, DEPTH, ADDR_W, WIDTH, WR_PORTS and RD_PORTS, turns every port request into the chip enable of its slot, and returns each read port's data in the next cycle. Two requests to one slot in a cycle are an error, caught by the ring's checker.
+
+===============  =========================  ====================================================
+ring             writers                    readers
+===============  =========================  ====================================================
+raw (8 banks)    input, two write ports     equalizer, eight read ports, port i for row 4k-2+i
+z                equalizer                  stage s, one read port each (port s-1)
+LLR ring s       stage s                    stage s+1, three read ports (k-1, k, k+1); output
+===============  =========================  ====================================================
+
+The raw ring's "slot" buses carry a bank number (3 bits). Two rows of one stripe share a bank (rows 4k and 4k+2, or 4k+1 and 4k+3), so the equalizer must never read both in one cycle.
+
+Unit ports
+----------
+
+Besides clk, rst_n and the handshake above, the units have these ports.
+
+tsr_det_input: s_axis_tdata, s_axis_tvalid, s_axis_tready, s_axis_tlast and s_axis_tuser; job_valid, job_data[TSR_DET_JOB_BITS-1:0] (mode in [337:0], tag in [345:338]) and job_pop from the job queue; ctx_avail from the sequencer and page_open (pulse, the job being popped), page_close with page_len_err (pulse, the open page is closed and its length error is final) to it; raw_wr_slot[1:0] and raw_wr_ok from the sequencer (the slot to fill next, and that it is free), stripe_done (pulse, the slot now holds a complete stripe) to it; two raw write ports.
+
+tsr_det_equalizer: start_raw_slot_up, start_raw_slot and start_raw_slot_down (raw slots of stripes k-1, k and k+1; those outside the page are not read), start_z_slot; eight raw read ports; one z write port.
+
+tsr_det_stage #(STAGE): start_z_slot, start_prev_slot_up, start_prev_slot and start_prev_slot_down (slots of stripes k-1, k and k+1 in ring STAGE-1; unused in stage 1), start_wr_slot; one z read port, three read ports on ring STAGE-1 (absent in stage 1), one write port on ring STAGE. Its four tsr_det_row_det instances take the stripe's four rows.
+
+tsr_det_row_det: in_valid, in_first, in_last, in_u (9-bit signed) and in_taps (h(0,-1) in [7:0], h(0,0) in [15:8], h(0,1) in [23:16], sampled with every cell), in_weight (12 bits, sampled with in_first); out_valid, out_first, out_last and out_llr (8-bit signed), a fixed number of cycles after the matching input. A row is 2 to 384 cells with in_valid high on every cell, and rows may follow each other with no gap.
+
+tsr_det_output: start_ring (the page's S, 1 to 3) and start_slot; one read port on each LLR ring (port s-1 to ring s); ctx_tag[15:0], ctx_closed[1:0] and ctx_len_err[1:0] from the sequencer; status_push and status_word (tag in [7:0], LEN_ERR in [8]) with status_full to the status FIFO; page_done (pulse with page_done_ctx, in the cycle of the status push) to the sequencer; m_axis_tdata, m_axis_tvalid, m_axis_tready, m_axis_tlast and m_axis_tuser.
+
+tsr_det_apb_regs: the APB slave ports; job_valid, job_data and job_pop; status_push, status_word and status_full; len_err_event from the input (page_close with page_len_err); job_count and status_count; irq.
+
+Sequencing
+----------
+
+The sequencer gives a page a context when the input opens it and frees the context one cycle after the page's status push. It tags every complete ring slot with its context and stripe, and starts a unit on stripe k of a page only when:
+
+===============  ================================================================================================
+unit             needs
+===============  ================================================================================================
+equalizer        raw slots of stripes k-1, k and k+1 complete (those inside the page), a free z slot
+stage 1          z of stripe k, a free slot in LLR ring 1
+stage s > 1      z of stripe k, stage s-1's LLRs of stripes k-1, k and k+1 (those inside the page), a free slot in LLR ring s
+output           the LLRs of stripe k in ring S of the page, and the page is the oldest not yet sent
+===============  ================================================================================================
+
+Stages past a page's S skip that page. A slot is released when its last reader is done with it: a raw slot when the equalizer has read stripe k+1 (or the page's last stripe), a z slot when the page's last stage has read it, an LLR slot of ring s when stage s+1 has read stripe k+1 (or the page's last stripe), or when the output has read it for a page that ends at stage s.
