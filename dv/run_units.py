@@ -38,6 +38,9 @@ UNITS = [
      ["dv/engine/engine.f"], "tb_engine", [3], "+vectors={dir}/vectors.txt"),
     ("sched", None, ["dv/sched/sched.f"], "tb_sched", [1, 2], "+seed={seed}"),
     ("xsyn", None, ["dv/sched/xsyn.f"], "tb_xsyn", [1], "+seed={seed}"),
+    ("det_row",
+     ["dv/det_row/gen_row_vectors.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
+     ["dv/det_row/tb_det_row_det.f"], "tb_det_row_det", [1, 2], "+seed={seed} +vectors={dir}/vectors.txt"),
     ("reset_x", None, ["rtl/tsr.f", "dv/macros.f", "dv/checkers.f", "dv/gate/tb_reset_x.f"], "tb_reset_x", [1], ""),
 ]
 
