@@ -13,6 +13,8 @@ RTL_F := rtl/tsr.f
 MACRO_F := dv/macros.f
 MACRO_MODELS := $(wildcard dv/macros/*.v)
 TOP := tsr_top
+DET_RTL_F := rtl/tsr_det.f
+DET_TOP := tsr_det_top
 SHIPPED_ENGINES := 4 1
 
 # fill the simulator template: files, top, seed, extra arguments
@@ -35,18 +37,23 @@ lint-verilator:
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RTL_F) -f $(MACRO_F) \
 	    --top-module $(TOP) -GENGINES=$$engines || exit 1; \
 	done
+	@echo "verilator lint, $(DET_TOP)"
+	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(DET_RTL_F) -f $(MACRO_F) --top-module $(DET_TOP)
 
 lint-slang:
 	@for engines in $(SHIPPED_ENGINES); do \
 	  echo "slang lint, ENGINES=$$engines"; \
 	  slang -q -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -G ENGINES=$$engines || exit 1; \
 	done
+	@echo "slang lint, $(DET_TOP)"
+	@slang -q -f $(DET_RTL_F) -f $(MACRO_F) --top $(DET_TOP)
 
 # Tests: model, unit testbenches, top level in both simulators
 test: test-model test-units test-top test-top-verilator
+	$(PYTHON) dv/det_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 test-model:
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m pytest -q dv/model dv/det_model
 
 test-units:
 	$(PYTHON) dv/run_units.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
@@ -80,6 +87,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	$(call ELAB_CMD,$(TOP),$(MACRO_MODELS),$(RTL_F)) > $(BUILD)/elab/elab.log 2>&1 || { cat $(BUILD)/elab/elab.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab/elab.log
+	$(call ELAB_CMD,$(DET_TOP),$(MACRO_MODELS),$(DET_RTL_F)) > $(BUILD)/elab/det_elab.log 2>&1 || { cat $(BUILD)/elab/det_elab.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/det_elab.log
 
 # Synthesis of the full design at 480 MHz, slow corner
 synth:

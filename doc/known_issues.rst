@@ -17,4 +17,6 @@ second DRC check                    make pnr passes a block on the router's own 
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 buffer of a dropped frame           the interface lets a frame dropped for an aborted job hold a sample buffer until the job leaves the queue, and the testbench's input-stall check allows that, while the design holds none. A design that held the buffer too long within that rule would pass
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
+detector input and output stalls    the read detector's testbench checks every output beat, status word and stage LLR, but not that s_axis_tready is low only for the reasons the interface allows or that the output inserts no idle cycle inside a page. Only the throughput case bounds them, as cycles a page
+detector channel across a reset     at a block reset the testbench's read channel drops its beat and goes on with the next phase's pages, led by beats without tuser. A channel that holds a page's first beat through the reset, and the pairing of that beat with a job after it, is not tested
 ==================================  ==============================================================

@@ -53,7 +53,8 @@ def load_cases(names, smoke):
     folder = os.path.join(ROOT, CASES)
     cases = {}
     for file_name in sorted(os.listdir(folder)):
-        if file_name.endswith(".json"):
+        # The read detector's cases (det_*) run under det_tests.py.
+        if file_name.endswith(".json") and not file_name.startswith("det_"):
             with open(os.path.join(folder, file_name)) as handle:
                 cases[file_name[:-5]] = json.load(handle)
     if names:

@@ -1,0 +1,9 @@
+dv/tb/tb_pkg.sv
+dv/det_tb/tb_det_pkg.sv
+dv/det_tb/tb_det_source.sv
+dv/det_tb/tb_det_sink.sv
+dv/det_tb/tb_det_host.sv
+dv/det_tb/tb_det_scoreboard.sv
+dv/det_tb/tb_det_stage_monitor.sv
+dv/det_tb/tb_det_ram_probe.sv
+dv/det_tb/tb_det_top.sv

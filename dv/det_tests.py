@@ -1,0 +1,127 @@
+#!/usr/bin/env python3
+"""Run the read detector's top-level cases (dv/tests/cases/det_*.json) in parallel.
+
+Each case is generated with dv/det_gen_case.py into build/det_tests/<name>/ and
+then simulated with tb_det_top. The simulator comes from the caller as in
+run_tests.py, and the verdict lines and the known-issues list are read the
+same way.
+"""
+
+import argparse
+import concurrent.futures
+import json
+import os
+import shlex
+import sys
+
+from run_tests import ROOT, join_option_values, load_known_failures, read_verdict, run_logged
+
+CASES = os.path.join("dv", "tests", "cases")
+FILE_LISTS = ["rtl/tsr_det.f", "dv/macros.f", "dv/det_checkers.f", "dv/det_tb/tb_det.f"]
+TOP = "tb_det_top"
+TESTS_DIR = os.path.join("build", "det_tests")
+GEN_TIMEOUT = 900
+
+
+def load_cases(names):
+    cases = {}
+    for file_name in sorted(os.listdir(os.path.join(ROOT, CASES))):
+        if file_name.startswith("det_") and file_name.endswith(".json"):
+            with open(os.path.join(ROOT, CASES, file_name)) as handle:
+                cases[file_name[:-5]] = json.load(handle)
+    if names:
+        unknown = [name for name in names if name not in cases]
+        if unknown:
+            sys.exit(f"unknown test case: {' '.join(unknown)}")
+        cases = {name: cases[name] for name in names}
+    return cases
+
+
+def file_lists():
+    """The file lists that exist; a missing design or checker list fails at compile time, not here."""
+    return [path for path in FILE_LISTS if path != "dv/det_checkers.f" or os.path.exists(os.path.join(ROOT, path))]
+
+
+def simulator_command(args, case, out_dir):
+    seed = str(case.get("seed", 1))
+    plusargs = [f"+case={out_dir}", f"+seed={seed}"]
+    lists = file_lists()
+    if args.sim_template:
+        files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
+        text = args.sim_template.replace("{files}", files).replace("{top}", TOP).replace("{seed}", seed)
+        text = text.replace("{args}", " ".join(shlex.quote(part) for part in plusargs))
+        return shlex.split(text)
+    command = shlex.split(args.sim_cmd)
+    for path in lists:
+        command += [args.filelist_opt, path]
+    return command + ["--top", TOP, "--seed", seed] + plusargs
+
+
+def run_case(args, name):
+    out_dir = os.path.join(TESTS_DIR, name)
+    os.makedirs(os.path.join(ROOT, out_dir), exist_ok=True)
+    case_file = os.path.join(CASES, name + ".json")
+    code, _ = run_logged([sys.executable, os.path.join("dv", "det_gen_case.py"), case_file, "--out", out_dir],
+                         os.path.join(ROOT, out_dir, "gen.log"), timeout=GEN_TIMEOUT)
+    if code != 0:
+        return False, "case generation failed or timed out (gen.log)", 0.0
+    with open(os.path.join(ROOT, case_file)) as handle:
+        case = json.load(handle)
+    log_path = os.path.join(ROOT, out_dir, "sim.log")
+    code, seconds = run_logged(simulator_command(args, case, out_dir), log_path, timeout=args.timeout)
+    passed, reason = read_verdict(log_path, name, code, args.timeout)
+    return passed, reason, seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("names", nargs="*", help="cases to run (default: all det_* cases)")
+    parser.add_argument("--sim-cmd", help="simulator command prefix; file lists, top and seed are appended")
+    parser.add_argument("--sim-template", help="simulator command with {files}, {top}, {seed} and {args}")
+    parser.add_argument("--filelist-opt", default="-f", help="the simulator's option for a file list")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per case")
+    args = parser.parse_args(join_option_values(sys.argv[1:], ("--filelist-opt",)))
+    if not args.sim_cmd and not args.sim_template:
+        parser.error("give --sim-cmd or --sim-template")
+
+    cases = load_cases(args.names)
+    known = load_known_failures()
+    if not cases:
+        print("no test case selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_case, args, name): name for name in cases}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            try:
+                results[name] = future.result()
+            except Exception as error:  # a runner fault fails the case, never skips it
+                results[name] = (False, f"runner error: {error}", 0.0)
+            ok, reason, seconds = results[name]
+            print(f"{'PASS' if ok else 'FAIL'} {name} ({seconds:.0f} s){'' if ok else ': ' + reason}", flush=True)
+
+    passed = failed = unexpected = 0
+    print()
+    for name in sorted(results):
+        ok, reason, _ = results[name]
+        if ok:
+            passed += 1
+            if name in known:
+                print(f"unexpected pass: {name} is listed as a known failure ({known[name]})")
+        else:
+            failed += 1
+            if name in known:
+                print(f"known failure: {name}: {reason} (listed: {known[name]})")
+            else:
+                unexpected += 1
+                print(f"FAILED: {name}: {reason}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
