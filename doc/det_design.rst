@@ -69,12 +69,12 @@ rd_done              out    last read of the oldest stripe with reads outstandin
 wr_done              out    last write of the oldest stripe with writes outstanding (not the output)
 ===================  =====  ==========================================================================
 
-The sequencer gives each unit both contexts' modes (ctx_mode, two packed modes of TSR_DET_MODE_BITS, context c at [c*338 +: 338]), and a unit latches what it needs at start.
+The sequencer gives each unit both contexts' modes (ctx_mode, two packed modes of TSR_DET_MODE_BITS, context c at [c*338 +: 338]), and a unit latches what it needs at start. A unit may also take taps and weights from ctx_mode when a stripe's first column reaches them, because a context's mode never changes while a stripe of its page is inside a unit.
 
 Ring ports
 ----------
 
-A ring port is a set of parallel buses, port i at [i*N +: N] of each: rd_en, rd_slot, rd_addr and rd_data for reads, wr_en, wr_slot, wr_addr and wr_data for writes. tsr_det_ring takes parameters SLOTS, SLOT_W, DEPTH, ADDR_W, WIDTH, WR_PORTS and RD_PORTS, turns every port request into the chip enable of its slot, and returns each read port's data in the next cycle. Two requests to one slot in a cycle are an error, caught by the ring's checker.
+A ring port is a set of parallel buses, port i at [i*N +: N] of each: rd_en, rd_slot, rd_addr and rd_data for reads, wr_en, wr_slot, wr_addr and wr_data for writes. tsr_det_ring takes parameters SLOTS, SLOT_W, DEPTH, ADDR_W, WIDTH, WR_PORTS and RD_PORTS, turns every port request into the chip enable of its slot, and returns each read port's data in the next cycle. Two requests to one slot in a cycle are an error, caught by the ring's checker. The ring also takes rst_n and holds every chip enable low while it is low, because the units' request registers are only meaningful once reset has cleared them.
 
 ===============  =========================  ====================================================
 ring             writers                    readers
@@ -91,17 +91,20 @@ Unit ports
 
 Besides clk, rst_n and the handshake above, the units have these ports.
 
-tsr_det_input: s_axis_tdata, s_axis_tvalid, s_axis_tready, s_axis_tlast and s_axis_tuser; job_valid, job_data[TSR_DET_JOB_BITS-1:0] (mode in [337:0], tag in [345:338]) and job_pop from the job queue; ctx_avail from the sequencer and page_open (pulse, the job being popped), page_close with page_len_err (pulse, the open page is closed and its length error is final) to it; raw_wr_slot[1:0] and raw_wr_ok from the sequencer (the slot to fill next, and that it is free), stripe_done (pulse, the slot now holds a complete stripe) to it; two raw write ports.
+tsr_det_input: s_axis_tdata, s_axis_tvalid, s_axis_tready, s_axis_tlast and s_axis_tuser; job_valid, job_data[TSR_DET_JOB_BITS-1:0] (mode in [337:0], tag in [345:338]) and job_pop from the job queue; ctx_avail from the sequencer and page_open (pulse, the job being popped), page_close with page_len_err (pulse, the open page is closed and its length error is final) to it; raw_wr_slot[1:0] and raw_wr_ok from the sequencer (the slot to fill next, and that it is free), stripe_done (pulse, the slot now holds a complete stripe) to it; two raw write ports. The sequencer hands out raw slots in ring order: raw_wr_slot moves to the next slot at stripe_done, and raw_wr_ok rises once that slot is free and reserved for the input, at the earliest in the cycle after stripe_done. A page_close in the same cycle as a page_open belongs to the page that was already open, if there is one.
+Its write buses are raw_wr_en, raw_wr_bank, raw_wr_addr and raw_wr_data, with port 1 carrying only the deferred tail words. The input takes raw_wr_slot when raw_wr_ok is high and it holds no slot, also before a page opens, and it looks at raw_wr_ok again only from the cycle after its stripe_done, so the sequencer may update both in that cycle and must not wait for a page to open before it offers a free slot. stripe_done comes in the cycle after the stripe's last write, page_open and job_pop in the cycle after the page's first beat is taken, and page_close in the cycle after the beat that closes the page, or one cycle after page_open for a page closed by its own first beat.
 
-tsr_det_equalizer: start_raw_slot_up, start_raw_slot and start_raw_slot_down (raw slots of stripes k-1, k and k+1; those outside the page are not read), start_z_slot; eight raw read ports; one z write port.
+tsr_det_equalizer: start_raw_slot_up, start_raw_slot and start_raw_slot_down (raw slots of stripes k-1, k and k+1; those outside the page are not read), start_z_slot; eight raw read ports; one z write port. Its ring buses are raw_rd_en, raw_rd_slot, raw_rd_addr and raw_rd_data, and z_wr_en, z_wr_slot, z_wr_addr and z_wr_data. It takes W + 2 cycles a stripe and begins the next stripe's reads in the cycle after, provided that stripe was started by then.
 
-tsr_det_stage #(STAGE): start_z_slot, start_prev_slot_up, start_prev_slot and start_prev_slot_down (slots of stripes k-1, k and k+1 in ring STAGE-1; unused in stage 1), start_wr_slot; one z read port, three read ports on ring STAGE-1 (absent in stage 1), one write port on ring STAGE. Its four tsr_det_row_det instances take the stripe's four rows.
+tsr_det_stage #(STAGE): start_z_slot, start_prev_slot_up, start_prev_slot and start_prev_slot_down (slots of stripes k-1, k and k+1 in ring STAGE-1; unused in stage 1), start_wr_slot; one z read port, three read ports on ring STAGE-1 (tied off in stage 1, where prev_rd_en stays low and prev_rd_data is ignored), one write port on ring STAGE. Its ring buses are z_rd_*, prev_rd_* (port 0 for k-1, 1 for k, 2 for k+1) and llr_wr_*. Its four tsr_det_row_det instances take the stripe's four rows. A stripe takes W + 1 cycles, so each detector sees one idle cycle between rows, and a stage takes at most eight stripes between start and wr_done (ready stays low beyond that). The LLRs of rows past H - 1 in a partial last stripe are written as zero.
 
-tsr_det_row_det: in_valid, in_first, in_last, in_u (9-bit signed) and in_taps (h(0,-1) in [7:0], h(0,0) in [15:8], h(0,1) in [23:16], sampled with every cell), in_weight (12 bits, sampled with in_first); out_valid, out_first, out_last and out_llr (8-bit signed), a fixed number of cycles after the matching input. A row is 2 to 384 cells with in_valid high on every cell, and rows may follow each other with no gap.
+tsr_det_row_det: in_valid, in_first, in_last, in_u (9-bit signed) and in_taps (h(0,-1) in [7:0], h(0,0) in [15:8], h(0,1) in [23:16], sampled with every cell), in_weight (12 bits, sampled with in_first); out_valid, out_first, out_last and out_llr (8-bit signed), a fixed number of cycles after the matching input. A row is 2 to 384 cells with in_valid high on every cell, and rows may follow each other with no gap. The latency is 72 cycles, so a cell that is sampled in cycle t has its LLR on out_llr in cycle t + 72.
 
 tsr_det_output: start_ring (the page's S, 1 to 3) and start_slot; one read port on each LLR ring (port s-1 to ring s); ctx_tag[15:0], ctx_closed[1:0] and ctx_len_err[1:0] from the sequencer; status_push and status_word (tag in [7:0], LEN_ERR in [8]) with status_full to the status FIFO; page_done (pulse with page_done_ctx, in the cycle of the status push) to the sequencer; m_axis_tdata, m_axis_tvalid, m_axis_tready, m_axis_tlast and m_axis_tuser.
+Its read buses are llr_rd_en[2:0], llr_rd_slot, llr_rd_addr and llr_rd_data, with port s-1 on LLR ring s. It is ready when it is not reading a stripe and its next transposition slot is free, and it reads a stripe in W cycles with rd_done on the last read. status_push and page_done follow m_axis_tready in the same cycle, which is the only path from m_axis_tready that leaves the unit, and it ends in registers.
 
 tsr_det_apb_regs: the APB slave ports; job_valid, job_data and job_pop; status_push, status_word and status_full; len_err_event from the input (page_close with page_len_err); job_count and status_count; irq.
+job_count (2 bits) and status_count (3 bits) are outputs that report the queue levels shown in LEVEL. irq is an OR of the IRQ_ST and IRQ_EN flops, so it follows a change of either in the same cycle.
 
 Sequencing
 ----------
@@ -117,4 +120,4 @@ stage s > 1      z of stripe k, stage s-1's LLRs of stripes k-1, k and k+1 (thos
 output           the LLRs of stripe k in ring S of the page, and the page is the oldest not yet sent
 ===============  ================================================================================================
 
-Stages past a page's S skip that page. A slot is released when its last reader is done with it: a raw slot when the equalizer has read stripe k+1 (or the page's last stripe), a z slot when the page's last stage has read it, an LLR slot of ring s when stage s+1 has read stripe k+1 (or the page's last stripe), or when the output has read it for a page that ends at stage s.
+Stages past a page's S skip that page. The output counts as taking the oldest page not yet sent until all of that page's stripes have been started on it, so it can be started on the next page's stripes while the last beat of the page before waits for its close or for room in the status FIFO. A unit has at most four stripes started and not yet done, and the sequencer decides a start from registered slot states and issues it in the following cycle. A slot is released when its last reader is done with it: a raw slot when the equalizer has read stripe k+1 (or the page's last stripe), a z slot when the page's last stage has read it, an LLR slot of ring s when stage s+1 has read stripe k+1 (or the page's last stripe), or when the output has read it for a page that ends at stage s.
