@@ -41,6 +41,10 @@ UNITS = [
     ("det_row",
      ["dv/det_row/gen_row_vectors.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
      ["dv/det_row/tb_det_row_det.f"], "tb_det_row_det", [1, 2], "+seed={seed} +vectors={dir}/vectors.txt"),
+    ("det_chain",
+     ["dv/det_chain/gen_chain_case.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
+     ["rtl/tsr.f", "rtl/tsr_det.f", "dv/macros.f", "dv/checkers.f", "dv/det_checkers.f",
+      "dv/det_chain/tb_det_chain.f"], "tb_det_chain", [1, 2], "+vectors={dir}/vectors.txt"),
     ("reset_x", None, ["rtl/tsr.f", "dv/macros.f", "dv/checkers.f", "dv/gate/tb_reset_x.f"], "tb_reset_x", [1], ""),
 ]
 

@@ -1,0 +1,2 @@
+dv/det_chain/tb_det_chain_host.sv
+dv/det_chain/tb_det_chain.sv
