@@ -47,3 +47,33 @@ The plan of the block was reviewed before design work by reviewers who had no pa
      - medium
      - Every accepted job posts exactly one status in submission order. When its turn comes, the scheduler retires a marked job whose frame was dropped or loaded through a frame record with ABORTED set and HI_USED = 0.
      - Top-level cases abort_states (aborts of waiting, loading and loaded jobs) and p3_abort_load, and the scheduler unit testbench.
+
+Read detector
+-------------
+
+The read detector's plan was reviewed the same way before its RTL was written, by a reviewer who had no part in it and worked ordinary operation, limits, errors and the budgets through it by hand. The budgets closed (16 stripes of at most 382 cycles against 6,600 a page, the ring slot counts with the row detector's latency, the port use per cycle and the output format). The three faults below were fixed in the plan. DR-10 applies to the decoder's input as well, which follows the same rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-8
+     - At W = 378, beat 94 carries samples 752 to 759 and completes both row 1's last full word (columns 368 to 375) and its tail word (376 and 377). Both belong to the odd-row bank of raw slot 0, so one cycle would carry two writes to a single-port RAM. Every row whose start offset o = rW mod 8 is at least 1 with o + (W mod 8) at most 8 does the same.
+     - high
+     - The tail word waits one cycle in a pending register. The write it shares that cycle with belongs to row r+1, in the other bank or another slot, and a slot is complete only after its deferred write.
+     - Ring checker (no slot takes two requests in a cycle) and the input checker on the deferred write, in every test. Top-level cases det_w378, det_w33, det_w_mod8 (W = 40 to 47, every W mod 8) and det_throughput.
+   * - DR-9
+     - At W = 64 with the source at full rate, an equalizer that started stripe 0 once row 5 had landed read rows 4 and 5 from raw slot 1 while the input wrote rows 6 and 7 into the same banks, so every read met a write on one port.
+     - high
+     - The equalizer starts stripe k only when raw slots k-1, k and k+1 are complete or outside the page, so the input fills slot k+2 meanwhile.
+     - Ring checker and the sequencer's slot ownership checker in every test, with random source stalls in most cases, and the formal ring proof of the section on formal proofs in the verification plan.
+   * - DR-10
+     - Jobs J1 and J2 are queued and page P1 loses its tlast. An input that drops beats until a tlast drops all of P2, whose tlast ends the dropping, so P3 takes J2's tag and mode and every later page leaves under the previous job's tag with no error flagged.
+     - medium
+     - A beat with tuser always closes an open page as if its tlast had come early (length error, zero fill of the rest) and opens the next page with that beat, held while no job or context is free. Only beats without tuser are dropped while waiting for tlast.
+     - Top-level cases det_tlast_lost (pages with a lost tlast followed at once by the next) and det_tuser_mid (a tuser beat after 30 beats and after one beat of a page), every later page checked for tag, mode, every LLR and status.
