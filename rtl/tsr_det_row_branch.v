@@ -2,7 +2,8 @@
 // Branch k = 4a + 2b + d joins state (a, b) to state (b, d), with x(c-1), x(c) and x(c+1) as
 // bits (1 for -1). The two branches that meet in one add-compare-select differ only in their outer
 // symbol, so their difference is -4 R h, with h the outer tap and R the error without it, and we
-// get it from one small multiply beside the squares.
+// get it from one small multiply beside the squares. The tap is negated a stage early, which keeps
+// the negation off the multiply's path.
 `include "tsr_det_defs.vh"
 
 module tsr_det_row_branch #(
@@ -29,7 +30,9 @@ module tsr_det_row_branch #(
   localparam DELTA_W = G_W + 1;
   localparam ERR_W = 11;
   localparam MAG_W = 10;
-  localparam PROD_W = ERR_W + TAP_W;
+  localparam OUTER_W = TAP_W + 1;
+  // |R h| is at most 512 x 128, so the product fits two bits below the difference
+  localparam PROD_W = DELTA_W - 2;
 
   // Stage 1: cell, with the taps beyond the row ends cleared
   reg valid1_reg;
@@ -103,11 +106,14 @@ module tsr_det_row_branch #(
     end
   endgenerate
 
+  wire signed [OUTER_W-1:0] outer1 = (BACKWARD != 0) ? {right1_reg[TAP_W-1], right1_reg} :
+      {left1_reg[TAP_W-1], left1_reg};
+
   reg valid2_reg;
   reg [TAG_W-1:0] tag2_reg;
   reg [8*MAG_W-1:0] mag2_reg;
   reg [4*ERR_W-1:0] pair2_reg;
-  reg signed [TAP_W-1:0] outer2_reg;
+  reg signed [OUTER_W-1:0] outer2_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -122,7 +128,7 @@ module tsr_det_row_branch #(
       tag2_reg   <= tag1_reg;
       mag2_reg   <= mag2_next;
       pair2_reg  <= pair2_next;
-      outer2_reg <= (BACKWARD != 0) ? right1_reg : left1_reg;
+      outer2_reg <= -outer1;
     end
   end
 
@@ -141,11 +147,10 @@ module tsr_det_row_branch #(
     end
 
     for (k = 0; k < 4; k = k + 1) begin : g_delta
-      wire signed [  ERR_W-1:0] pair_error = pair2_reg[k*ERR_W+:ERR_W];
-      wire signed [ PROD_W-1:0] product = pair_error * outer2_reg;
-      wire signed [DELTA_W-1:0] product_wide = {{(DELTA_W - PROD_W) {product[PROD_W-1]}}, product};
+      wire signed [ ERR_W-1:0] pair_error = pair2_reg[k*ERR_W+:ERR_W];
+      wire signed [PROD_W-1:0] product = pair_error * outer2_reg;
 
-      assign delta3_next[k*DELTA_W+:DELTA_W] = -(product_wide <<< 2);
+      assign delta3_next[k*DELTA_W+:DELTA_W] = {product, 2'b00};
     end
   endgenerate
 

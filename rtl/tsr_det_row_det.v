@@ -44,7 +44,7 @@ module tsr_det_row_det (
   localparam DATA_W = WEIGHT_HIGH_W + TAPS_W + U_W;
 
   // Weighting
-  localparam PART_W = WEIGHT_W / 2;
+  localparam PART_W = WEIGHT_W / 3;
   localparam PROD_W = M_W + PART_W;
   localparam SUM_W = M_W + WEIGHT_W;
   localparam SHIFT = `TSR_DET_WEIGHT_SHIFT;
@@ -363,17 +363,21 @@ module tsr_det_row_det (
     end
   end
 
-  // Weighting in two halves of the weight
+  // Weighting in three parts of the weight. Halves missed the clock at the slow corner, and the
+  // rounding stage after it has room for the third sum.
   wire [WEIGHT_W-1:0] diff_weight = diff_frame_reg[WEIGHT_W-1:0];
   wire signed [M_W-1:0] diff_signed = diff_reg;
   wire signed [PART_W:0] weight_low = {1'b0, diff_weight[PART_W-1:0]};
-  wire signed [PART_W:0] weight_high = {1'b0, diff_weight[WEIGHT_W-1:PART_W]};
+  wire signed [PART_W:0] weight_mid = {1'b0, diff_weight[2*PART_W-1:PART_W]};
+  wire signed [PART_W:0] weight_high = {1'b0, diff_weight[WEIGHT_W-1:2*PART_W]};
   wire signed [PROD_W-1:0] product_low = diff_signed * weight_low;
+  wire signed [PROD_W-1:0] product_mid = diff_signed * weight_mid;
   wire signed [PROD_W-1:0] product_high = diff_signed * weight_high;
 
   reg prod_valid_reg;
   reg [1:0] prod_frame_reg;
   reg signed [PROD_W-1:0] product_low_reg;
+  reg signed [PROD_W-1:0] product_mid_reg;
   reg signed [PROD_W-1:0] product_high_reg;
 
   always @(posedge clk) begin
@@ -388,6 +392,7 @@ module tsr_det_row_det (
     if (diff_valid_reg) begin
       prod_frame_reg   <= diff_frame_reg[WEIGHT_W+:2];
       product_low_reg  <= product_low;
+      product_mid_reg  <= product_mid;
       product_high_reg <= product_high;
     end
   end
@@ -398,10 +403,14 @@ module tsr_det_row_det (
   wire signed [SUM_W-1:0] low_wide = {
     {(SUM_W - PROD_W) {product_low_reg[PROD_W-1]}}, product_low_reg
   };
+  wire signed [SUM_W-1:0] mid_wide = {
+    {(SUM_W - PROD_W) {product_mid_reg[PROD_W-1]}}, product_mid_reg
+  };
   wire signed [SUM_W-1:0] high_wide = {
     {(SUM_W - PROD_W) {product_high_reg[PROD_W-1]}}, product_high_reg
   };
-  wire signed [SUM_W-1:0] weighted = low_wide + (high_wide <<< PART_W) + ROUND;
+  wire signed [SUM_W-1:0] weighted = low_wide + (mid_wide <<< PART_W) + (high_wide <<< (2 * PART_W)) +
+      ROUND;
   wire [Q_W-1:0] quotient = weighted[SUM_W-1:SHIFT];
   wire unused_fraction = &{1'b0, weighted[SHIFT-1:0]};
   wire q_negative = quotient[Q_W-1];
