@@ -90,11 +90,13 @@ elab:
 	$(call ELAB_CMD,$(DET_TOP),$(MACRO_MODELS),$(DET_RTL_F)) > $(BUILD)/elab/det_elab.log 2>&1 || { cat $(BUILD)/elab/det_elab.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab/det_elab.log
 
-# Synthesis of the full design at 480 MHz, slow corner
+# Synthesis of the decoder and the read detector at 480 MHz, slow corner
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_RUN,$(TOP),$(RTL_F),syn/tsr_top.sdc,$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(call SYNTH_REPORT,$(SYNTH_DIR)/synth.log)
+	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),syn/$(DET_TOP).sdc,$(SYNTH_DIR)/$(DET_TOP).v,) > $(SYNTH_DIR)/det_synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/det_synth.log; exit 1; }
+	@$(call SYNTH_REPORT,$(SYNTH_DIR)/det_synth.log)
 
 clean:
 	rm -rf $(BUILD)
