@@ -277,9 +277,10 @@ module tsr_det_input (
       state_reg  <= state_next;
       tready_reg <= tready_next;
 
+      // Cleared once the held state is reached, even if the page opens in its first cycle
       if (hold_beat) begin
         hold_pending_reg <= 1'b1;
-      end else if (state_next == ST_HELD) begin
+      end else if (state_reg == ST_HELD) begin
         hold_pending_reg <= 1'b0;
       end
 

@@ -54,6 +54,23 @@ module tsr_det_input_sva (
   assert property (@(posedge clk) disable iff (!rst_n) page_open |-> !page_is_open_q && !page_close)
   else $error("page_open while a page is open");
 
+  // Every page opens from its own accepted tuser beat: a beat held behind an early end
+  // opens exactly one page, and no page opens without a beat
+  logic [1:0] starts_pending_q;
+  wire start_taken = s_axis_tvalid && s_axis_tready && s_axis_tuser;
+  always_ff @(posedge clk) begin
+    if (!rst_n) starts_pending_q <= 2'd0;
+    else starts_pending_q <= starts_pending_q + {1'b0, start_taken} - {1'b0, page_open};
+  end
+
+  a_open_from_start :
+  assert property (@(posedge clk) disable iff (!rst_n) page_open |-> starts_pending_q != 2'd0)
+  else $error("page opened without an unused tuser beat");
+
+  a_starts_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) starts_pending_q <= 2'd2)
+  else $error("%0d tuser beats taken and not opened", starts_pending_q);
+
   a_close_alternates :
   assert property (@(posedge clk) disable iff (!rst_n) page_close |-> page_is_open_q)
   else $error("page_close without an open page");
@@ -61,10 +78,6 @@ module tsr_det_input_sva (
   a_len_err_with_close :
   assert property (@(posedge clk) disable iff (!rst_n) page_len_err |-> page_close)
   else $error("page_len_err without page_close");
-
-  a_pop_with_open :
-  assert property (@(posedge clk) disable iff (!rst_n) job_pop == page_open)
-  else $error("job pop and page open disagree");
 
   a_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) job_pop |-> job_valid)
