@@ -415,7 +415,9 @@ module tsr_det_output (
     end
   end
 
-  // Transposition RAMs; the writer and the packer never own one slot at once
+  // Transposition RAMs; the writer and the packer never own one slot at once.
+  // The chip enables are gated with rst_n, as in the rings, so no access reaches a macro
+  // before the first reset edge has cleared the control registers.
   wire [T_WORD_W-1:0] tslot_rd_data[0:1];
 
   generate
@@ -431,8 +433,8 @@ module tsr_det_output (
           .ADDR_W(T_ADDR_W)
       ) u_ram (
           .clk(clk),
-          .ce(write_here || read_here),
-          .we(write_here),
+          .ce((write_here || read_here) && rst_n),
+          .we(write_here && rst_n),
           .addr(address),
           .wr_data(drain_words[drain_row_reg*T_WORD_W+:T_WORD_W]),
           .rd_data(tslot_rd_data[g])
