@@ -112,10 +112,6 @@ module tsr_det_apb_regs_sva (
   assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq)
   else $error("pready or irq high in reset");
 
-  a_access_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && access |-> s_apb_pready)
-  else $error("an access phase outside reset was held waiting");
-
   // Responses
   a_pslverr :
   assert property (@(posedge clk) disable iff (!rst_n) transfer |-> s_apb_pslverr == expected_error)

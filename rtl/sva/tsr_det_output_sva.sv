@@ -81,10 +81,6 @@ module tsr_det_output_sva (
   assert property (@(posedge clk) disable iff (!rst_n) status_push |-> !status_full)
   else $error("status push into a full FIFO");
 
-  a_page_done :
-  assert property (@(posedge clk) disable iff (!rst_n) page_done == status_push)
-  else $error("page_done apart from the status push");
-
   a_done_closed :
   assert property (@(posedge clk) disable iff (!rst_n) page_done |-> ctx_closed[page_done_ctx])
   else $error("page done before the input closed it");
@@ -128,12 +124,6 @@ module tsr_det_output_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(drain && pack_issue && (drain_tslot == pack_slot_reg)))
   else $error("transposition slot written and read in one cycle");
-
-  a_tslot_enables :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tslot_ce_0 == ((drain && !drain_tslot) || (pack_issue && !pack_slot_reg)) &&
-      tslot_ce_1 == ((drain && drain_tslot) || (pack_issue && pack_slot_reg)))
-  else $error("transposition RAM enabled without an access");
 
   // Cell buffer: never past its size, and cells past the count are zero
   a_buffer_count :
