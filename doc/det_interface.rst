@@ -66,7 +66,7 @@ beat with no page open   accepted and discarded if it has no tuser
 
 A page's length error is known only when the input closes the page, at its tlast or at the next tuser. A page's last output beat and its status wait until then, so after a lost tlast the page's last beat leaves only after the next page has started.
 
-s_axis_tready comes from a register. Besides the cases above, the input holds it low while the pipeline has no room for more rows of the page (the raw ring is full) and while it writes zero samples after an early end. Inside a page it is never low for any other reason. The hand-over of raw slots counts as such room: at every stripe boundary s_axis_tready is low for three or four cycles while the completed slot is passed on and the next one is taken.
+s_axis_tready comes from a register. Besides the cases above, the input holds it low while the pipeline has no room for more rows of the page (the raw ring is full) and while it writes zero samples after an early end. Inside a page it is never low for any other reason. The hand-over of raw slots counts as such room: at every stripe boundary s_axis_tready is low for three to five cycles while the completed slot is passed on and the next one is taken (five when the stripe's last row ends in a short tail word).
 
 Output stream
 -------------
@@ -150,7 +150,7 @@ Where requests meet
 case                                               outcome
 =================================================  ====================================================================================
 STATUS read in the cycle a status is pushed        the read returns the older word (or 0 if the FIFO was empty) and the push is kept
-STATUS read of a full FIFO while a page waits      the read makes room, and the waiting page's last beat may transfer from the next cycle
+STATUS read of a full FIFO while a page waits      the read makes room, and the waiting page's last beat is offered from the second cycle after the access phase
 SUBMIT in the cycle a job leaves a full queue     the submit is refused, because the queue is judged before the job leaves
 beat with tuser while both contexts are held       the beat waits (s_axis_tready low) until the oldest page's status is queued
 page of S = 1 behind a page of S = 3               the later page waits in its last stage's ring until the earlier page has left
