@@ -54,7 +54,7 @@ Raw slot p has two banks, 2p for the even rows of its stripe and 2p + 1 for the 
 Stripe handshake
 ----------------
 
-The sequencer starts the equalizer, each stage and the output with the same handshake. A unit raises ready when it can take a new stripe. The sequencer pulses start with the page context, the stripe index within the page, a flag for the page's last stripe and the slots to use. The unit then reports, in the order of its starts, rd_done in the cycle of the last read of a stripe, after which its input slots may be released, and wr_done in the cycle of the last write of a stripe, after which its output slot is complete. A unit may take the next start before the last stripe's writes are done, which lets the row detectors stream across stripe ends.
+The sequencer starts the equalizer, each stage and the output with the same handshake. A unit raises ready when it can take a new stripe. The sequencer pulses start with the page context, the stripe index within the page, a flag for the page's last stripe and the slots to use. The unit then reports, in the order of its starts, rd_done in the cycle of the last read of a stripe, after which its input slots may be released, and wr_done in the cycle of the last write of a stripe, after which its output slot is complete. A unit may take the next start before the last stripe's writes are done, which lets the row detectors stream across stripe ends. A unit reads its stripes one at a time in start order and writes their slots in the same order, so its reads touch only the slots of the oldest stripe with reads outstanding and its writes only the slot of the oldest stripe with writes outstanding, and a stripe's wr_done never comes before its rd_done.
 
 ===================  =====  ==========================================================================
 signal               dir    meaning

@@ -8,3 +8,4 @@ rtl/sva/tsr_det_output_sva.sv
 rtl/sva/tsr_det_seq_sva.sv
 rtl/sva/tsr_det_top_sva.sv
 rtl/sva/tsr_ram_1rw_sva.sv
+rtl/sva/tsr_det_seq_fv_twin_sva.sv
