@@ -74,7 +74,9 @@ Gate-level simulation
 Formal proofs
 -------------
 
-``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The set takes about a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
+For the decoder, ``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The set takes about a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
+
+For the read detector, it runs det_seq_rings, which checks ring ownership and bank freedom in the sequencer among abstract units that follow the stripe handshake. A unit is started on a ring slot only when the slot holds the complete stripe it wants, a writer takes a slot only when no started stripe holds it and every read of its stripe is done, and at most one unit can reach a slot's RAM in a cycle. The proof is bounded, 21 cycles from reset on a reduced configuration (pages of up to 32 rows, four z slots and four slots in each LLR ring), in which every ring is written again within the bound. The concurrent twin of the proof runs in every detector simulation for every slot, and it also checks that the real units access only the stripes the proof's unit model allows. Unit-internal bank freedom, such as the equalizer's reads of two rows that share a bank, is left to the ring checker in simulation.
 
 Mutants
 -------
@@ -170,3 +172,69 @@ reset_while_outputting                    reset with a frame being sent         
 ========================================  =================================================================  ======================================================
 
 Every point was hit in the run above. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+
+Read detector
+-------------
+
+The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
+
+=================  ==================================================  ============================================
+level              what it checks                                      expected values
+=================  ==================================================  ============================================
+model tests        channel, equalizer, estimates, row detector and     the floating-point detector, hand-worked
+                   whole pages of the fixed-point model                values
+det_row            the row detector alone, long rows back to back,     the fixed-point model
+                   every LLR
+top-level cases    the whole block through its ports (dv/det_tests.py  the fixed-point model and the interface
+                   with the det_* cases of dv/tests/cases)             chapter
+mutants            that the named test fails on each planted fault     the tests above
+coverage           lines, branches and the cover points below          the targets of the requirements
+=================  ==================================================  ============================================
+
+The top-level testbench tb_det_top drives the block through an APB host model, a read channel source and a page buffer sink with random and long stalls. A scoreboard compares every output beat and status word, a monitor compares every LLR that each stage writes with the model, a probe counts the RAM chip enables, and a cycle watchdog fails a case that stops making progress. ``make test`` runs the cases in the simulator.
+
+The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
+
+Coverage
+~~~~~~~~
+
+``make coverage`` also builds tb_det_top with dv/cover/tsr_det_cover.sv bound into tsr_det_top and runs every det_* case on it, after the det_row and det_chain unit tests. The counting rules and the targets are those of the decoder, and the runner prints the read detector's files as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --detector`` runs only the read detector's unit tests and cases.
+
+The read detector's cover points are SVA cover properties in dv/cover/tsr_det_cover.sv, bound into tsr_det_top. A page's shape, S, taps, weights and gain are read from its job as the page opens, and stream events from the input's state.
+
+======================================  ===================================================================  ==============================================
+point                                   event                                                                hit by
+======================================  ===================================================================  ==============================================
+cov_w32, cov_w33, cov_w378, cov_w384    a page opens with W = 32, 33, 378, 384                               det_w32, det_w33, det_w378, det_w384
+cov_w_mod8_0 .. cov_w_mod8_7            a page opens with each W mod 8                                       det_w_mod8
+cov_h4, cov_h63, cov_h1024              H = 4, 63 and 1,024                                                  det_h4, det_h63, det_h1024
+cov_partial_stripe                      H not a multiple of four, so the last stripe is partial              det_partial_stripe, det_h63
+cov_s1, cov_s2, cov_s3                  each S                                                               det_s1, det_s2, det_s3
+cov_s3_to_s1, cov_s1_to_s3              a page opens with S = 1 behind one of S = 3 still inside, and the    det_s_change
+                                        reverse
+cov_tlast_early, cov_tlast_late         a page closes early at tlast, and tlast comes after the last beat    det_tlast_early, det_tlast_late
+cov_tlast_lost                          the beat after a page that lost its tlast carries tuser              det_tlast_lost
+cov_tuser_mid_page                      a beat with tuser inside a page                                      det_tuser_mid
+cov_cut_by_one_beat                     the held beat that cut a page also carries tlast                     det_cut_one_beat
+cov_one_beat_page                       a page's first beat carries tlast                                    det_one_beat
+cov_beat_before_start                   a beat without tuser is discarded before a page opens                det_junk
+cov_page_without_job                    a first beat waits because no job is queued                          det_no_job
+cov_status_full, cov_status_full_pop    the status FIFO is full, and a STATUS read pops a full FIFO          det_status_full
+cov_queue_full, cov_mode_error          a submit refused for a full job queue and for an illegal mode        det_queue_full, det_mode_err
+cov_sample_max, cov_sample_min,         an accepted sample of 127 and of -128, and a beat of zero samples    det_samples_extreme
+cov_sample_zero
+cov_eq_tap_max, cov_eq_tap_min,         an equalizer or target tap of 127 and of -128                        det_taps_extreme
+cov_tgt_tap_max, cov_tgt_tap_min
+cov_weight_max, cov_gain_max            a weight of 4,095 and a gain of 255                                  det_taps_extreme
+cov_long_stall                          m_axis_tready low for 1,000 cycles with a beat waiting               det_sink_stalls
+cov_reset_mid_page                      reset with a page open on the input                                  det_reset_input
+cov_reset_mid_output                    reset between a page's first and last output beat                    det_reset_output
+======================================  ===================================================================  ==============================================
+
+Mutants
+~~~~~~~
+
+The read detector's rows of "Mutants" (M31 to M54) are 24 faults drawn with ``--design detector``, 12 from each pool. A row of the row detector names its unit test (det_row), and every other row names det_top, the detector's top-level cases, which the mutant runner takes in turn against the mutated copy. ``make mutants`` runs them with the decoder's rows.
+In the last run of these rows 21 were killed, two are waived as equivalent at the ports (M50 and M52, each with its reason in the table), and M36 survived. M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol, but it has no equivalence proof yet and the detector share has no waiver left, so ``make mutants`` fails on it (see "Known issues"). On two cores the detector rows took 30 minutes, most of it in the three rows that pass every top-level case.
+
+The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Runs the unit testbenches and top-level cases with Verilator coverage and checks the figures."""
+"""Runs the unit testbenches and the top-level cases of the decoder and the read detector with Verilator
+coverage and checks the figures."""
 
 import argparse
 import concurrent.futures
@@ -13,11 +14,14 @@ import threading
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 
+import det_tests  # noqa: E402
 import run_tests  # noqa: E402
 import run_units  # noqa: E402
 
 BUILD = ROOT / "build" / "coverage"
 COVER_SOURCE = "dv/cover/tsr_cover.sv"
+DET_COVER_SOURCE = "dv/cover/tsr_det_cover.sv"
+COVER_SOURCES = [COVER_SOURCE, DET_COVER_SOURCE]
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -43,8 +47,14 @@ def build_binary(name, filelists, top, extra, jobs, binary_name=None):
     binary = folder / (binary_name or f"V{top}")
     command = VERILATOR + ["-j", str(jobs), "--top-module", top, "-Mdir", str(folder / "obj"),
                            "-o", str(binary)] + extra
+    # One file list without repeats, because Verilator refuses a file, and so a bind, read twice
+    merged = []
     for filelist in filelists:
-        command += ["-f", filelist]
+        for line in (ROOT / filelist).read_text().splitlines():
+            if line.strip() and line.strip() not in merged:
+                merged.append(line.strip())
+    (folder / "files.f").write_text("\n".join(merged) + "\n")
+    command += ["-f", str(folder / "files.f")]
     log = folder / "build.log"
     with open(log, "w") as handle:
         try:
@@ -67,6 +77,16 @@ def build_top(engines, jobs):
                             [f"-GENGINES={engines}", COVER_SOURCE], jobs,
                             f"V{run_tests.TOP}_{engines}")
     return error
+
+
+def build_det_top(jobs):
+    """tb_det_top with the read detector's cover points bound in."""
+    _, error = build_binary("tb_det_top", det_tests.file_lists(), det_tests.TOP, [DET_COVER_SOURCE], jobs)
+    return error
+
+
+def det_binary():
+    return BUILD / "build_tb_det_top" / f"V{det_tests.TOP}"
 
 
 # Runs
@@ -100,6 +120,34 @@ def run_case(name, case, build_future, gate):
                               filelist_opt="-f")
     with gate:
         ok, reason, _ = run_tests.run_case(args, name, case)
+    if ok and not dat.exists():
+        return name, False, "no coverage written"
+    return name, ok, reason
+
+
+def run_det_case(name, case, build_future, gate):
+    """One read detector case, generated as det_tests does and run on the coverage build."""
+    error = build_future.result()
+    if error:
+        return name, False, error
+    folder = BUILD / name
+    folder.mkdir(parents=True, exist_ok=True)
+    dat = folder / "coverage.dat"
+    if dat.exists():
+        dat.unlink()
+    out_dir = os.path.relpath(folder, ROOT)
+    case_file = os.path.join(det_tests.CASES, name + ".json")
+    code, _ = run_tests.run_logged([sys.executable, os.path.join("dv", "det_gen_case.py"), case_file,
+                                    "--out", out_dir], str(folder / "gen.log"), timeout=det_tests.GEN_TIMEOUT)
+    if code != 0:
+        return name, False, "case generation failed or timed out (gen.log)"
+    seed = str(case.get("seed", 1))
+    command = [str(det_binary()), f"+case={out_dir}", f"+seed={seed}", f"+verilator+seed+{seed}",
+               "+verilator+rand+reset+2", f"+verilator+coverage+file+{dat}"]
+    log = folder / "sim.log"
+    with gate:
+        code, _ = run_tests.run_logged(command, str(log), timeout=TIMEOUT_S)
+    ok, reason = run_tests.read_verdict(str(log), name, code, TIMEOUT_S)
     if ok and not dat.exists():
         return name, False, "no coverage written"
     return name, ok, reason
@@ -150,6 +198,10 @@ def is_design_point(fields):
                    for part in fields.get("h", "").split("."))
 
 
+def is_detector_file(path):
+    return pathlib.Path(path).name.startswith("tsr_det_")
+
+
 def load_exclusions():
     """Rows of 'file line-or-range reason'; returns a list or raises ValueError."""
     rows = []
@@ -197,20 +249,25 @@ def design_coverage(merged, rows):
 
 
 def cover_names():
-    text = (ROOT / COVER_SOURCE).read_text()
-    return re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M)
+    """Cover point labels of every cover source, as (source, label)."""
+    names = []
+    for source in COVER_SOURCES:
+        text = (ROOT / source).read_text()
+        names += [(source, name) for name in re.findall(r"^\s*(\w+)\s*:\s*cover\s+property\b", text, re.M)]
+    return names
 
 
 def cover_hits(path):
-    """Cover point counts of one coverage file, by label."""
+    """Cover point counts of one coverage file, by (source, label)."""
     hits = {}
     for fields, count in read_points(path):
-        if fields.get("f") != COVER_SOURCE or fields.get("t") not in ("user", None):
+        if fields.get("f") not in COVER_SOURCES or fields.get("t") not in ("user", None):
             continue
         label = fields.get("o", "").split(".")[-1]
         if label.startswith("cover property "):
             label = label[len("cover property "):]
-        hits[label] = hits.get(label, 0) + count
+        key = (fields["f"], label)
+        hits[key] = hits.get(key, 0) + count
     return hits
 
 
@@ -223,6 +280,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--smoke", action="store_true",
                         help="first seed of each unit and the smoke cases only")
+    parser.add_argument("--detector", action="store_true",
+                        help="the read detector's units and cases only, its files in the figures")
     args = parser.parse_args()
     BUILD.mkdir(parents=True, exist_ok=True)
 
@@ -237,23 +296,27 @@ def main():
     run_tests.TESTS_DIR = os.path.relpath(BUILD, ROOT)
     run_tests.VERILATOR_DIR = os.path.relpath(top_binary_dir(), ROOT)
     run_tests.simulator_command = simulator_command_with_coverage
-    cases = run_tests.load_cases([], args.smoke)
+    cases = {} if args.detector else run_tests.load_cases([], args.smoke)
+    det_cases = det_tests.load_cases([])
     engine_counts = sorted({case.get("engines", run_tests.DEFAULT_ENGINES) for case in cases.values()})
-    if len(engine_counts) != 1:
+    if len(engine_counts) > 1:
         print(f"cases need {len(engine_counts)} engine counts, one tb_top build is supported")
         print("coverage: 0 passed, 1 failed")
         return 1
 
     units = {}
-    coverage_units = [unit for unit in run_units.UNITS if unit[0] not in FOUR_STATE_ONLY]
+    coverage_units = [unit for unit in run_units.UNITS if unit[0] not in FOUR_STATE_ONLY
+                      and (not args.detector or unit[0].startswith("det_"))]
     for unit in coverage_units:
         units.setdefault(unit[3], unit)
 
     known = set(run_tests.load_known_failures())
     gate = threading.BoundedSemaphore(args.jobs)
-    with concurrent.futures.ThreadPoolExecutor(len(units) + 1) as builder, \
+    # At most --jobs builds at once, each with its own -j
+    with concurrent.futures.ThreadPoolExecutor(max(1, min(len(units) + 2, args.jobs))) as builder, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as runner:
-        top_build = builder.submit(build_top, engine_counts[0], args.jobs)
+        top_build = builder.submit(build_top, engine_counts[0], args.jobs) if cases else None
+        det_build = builder.submit(build_det_top, args.jobs)
         unit_builds = {top: builder.submit(build_binary, top, unit[2], top, [], 2)
                        for top, unit in units.items()}
         runs = []
@@ -262,6 +325,8 @@ def main():
                 runs.append(runner.submit(run_unit, unit, seed, unit_builds[unit[3]], gate))
         for name, case in cases.items():
             runs.append(runner.submit(run_case, name, case, top_build, gate))
+        for name, case in det_cases.items():
+            runs.append(runner.submit(run_det_case, name, case, det_build, gate))
 
         results = []
         for future in concurrent.futures.as_completed(runs):
@@ -301,6 +366,8 @@ def main():
 
     # Line and branch table
     files = design_coverage(merged, rows)
+    if args.detector:
+        files = {path: value for path, value in files.items() if is_detector_file(path)}
     print()
     print(f"{'unit':<22}{'lines':>16}{'':>9}{'branches':>16}")
     line_hit = line_total = branch_hit = branch_total = 0
@@ -326,11 +393,24 @@ def main():
     branch_percent = percent(branch_hit, branch_total)
     print(f"{'total':<22}{line_hit:>7}/{line_total:<6}{line_percent:6.1f}%"
           f"{branch_hit:>10}/{branch_total:<6}{branch_percent:6.1f}%")
+
+    # The read detector's own files, against the same targets
+    det_counts = [0, 0, 0, 0]
+    for path, (lines, branches) in files.items():
+        if is_detector_file(path):
+            det_counts[0] += sum(1 for count in lines.values() if count)
+            det_counts[1] += len(lines)
+            det_counts[2] += sum(1 for count in branches.values() if count)
+            det_counts[3] += len(branches)
+    det_line_percent = percent(det_counts[0], det_counts[1])
+    det_branch_percent = percent(det_counts[2], det_counts[3])
+    print(f"{'read detector':<22}{det_counts[0]:>7}/{det_counts[1]:<6}{det_line_percent:6.1f}%"
+          f"{det_counts[2]:>10}/{det_counts[3]:<6}{det_branch_percent:6.1f}%")
     (BUILD / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
     print(f"uncovered lines and branches: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
 
     for row in rows:
-        if not row["used"]:
+        if not row["used"] and (not args.detector or is_detector_file(row["file"])):
             print(f"exclusion matches no coverage point: {row['file']} {row['low']}-{row['high']}")
             failed += 1
     if rows:
@@ -338,22 +418,27 @@ def main():
 
     for ok, name, value, target in ((line_percent >= LINE_TARGET, "lines", line_percent, LINE_TARGET),
                                     (branch_percent >= BRANCH_TARGET, "branches", branch_percent,
-                                     BRANCH_TARGET)):
+                                     BRANCH_TARGET),
+                                    (det_line_percent >= LINE_TARGET, "read detector lines", det_line_percent,
+                                     LINE_TARGET),
+                                    (det_branch_percent >= BRANCH_TARGET, "read detector branches",
+                                     det_branch_percent, BRANCH_TARGET)):
         print(f"{'PASS' if ok else 'FAIL'} {name} {value:.1f}% (target {target:.0f}%)")
         passed += ok
         failed += not ok
 
     # Cover points, with the runs that hit each
     print()
-    names = cover_names()
+    names = [key for key in cover_names() if not args.detector or key[0] == DET_COVER_SOURCE]
     total_hits = cover_hits(merged)
     hit_by = {name: [] for name in names}
     for path in dats:
         for name, count in cover_hits(path).items():
             if count and name in hit_by:
                 hit_by[name].append(pathlib.Path(path).parent.name)
-    for name in names:
-        count = total_hits.get(name)
+    for key in names:
+        name = key[1]
+        count = total_hits.get(key)
         if count is None:
             print(f"FAIL cover {name}: not in the coverage database")
             failed += 1
@@ -361,12 +446,12 @@ def main():
             print(f"FAIL cover {name}: never hit")
             failed += 1
         else:
-            runs_text = ", ".join(sorted(hit_by[name])[:4]) + (" ..." if len(hit_by[name]) > 4 else "")
+            runs_text = ", ".join(sorted(hit_by[key])[:4]) + (" ..." if len(hit_by[key]) > 4 else "")
             print(f"PASS cover {name}: {count} ({runs_text})")
             passed += 1
     unknown = sorted(set(total_hits) - set(names))
     if unknown:
-        print(f"cover points not recognised in {COVER_SOURCE}: {' '.join(unknown)}")
+        print(f"cover points not recognised: {' '.join(f'{source}:{name}' for source, name in unknown)}")
         failed += 1
 
     print(f"coverage: {passed} passed, {failed} failed")

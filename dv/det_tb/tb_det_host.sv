@@ -52,6 +52,11 @@ module tb_det_host (
   int current_line = 0;
   tb_rng rng;
 
+  // We drive psel from a process of its own because Verilator keeps the first of two nonblocking
+  // writes made in one time step by a waiting task, and back-to-back transfers then lost a setup phase.
+  logic select_drive;
+  always @(select_drive) psel <= select_drive;
+
   // Files: "host.txt" one command a line with up to three numbers, "status.txt" PHASE WORD PAGE
   task automatic load(input string dir);
     int fd;
@@ -101,7 +106,7 @@ module tb_det_host (
 
   function automatic bit is_count(string op, int index);
     case (op)
-      "wait", "go", "hold", "waitout", "waitin", "outcount", "idle": return 1'b1;
+      "wait", "go", "hold", "waitout", "waitin", "outcount", "idle", "enables": return 1'b1;
       "reset": return index < 2;
       default: return 1'b0;
     endcase
@@ -125,12 +130,12 @@ module tb_det_host (
   // One APB transfer; the beat after the setup phase is the access phase.
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    paddr   <= addr;
-    pwrite  <= write;
-    pwdata  <= write ? data : rng.next();
-    pstrb   <= write ? strb : 4'h0;
-    pprot   <= rng.next();
-    psel    <= 1'b1;
+    paddr  <= addr;
+    pwrite <= write;
+    pwdata <= write ? data : rng.next();
+    pstrb  <= write ? strb : 4'h0;
+    pprot  <= rng.next();
+    select_drive = 1'b1;
     penable <= 1'b0;
     @(posedge clk);
     penable <= 1'b1;
@@ -139,7 +144,7 @@ module tb_det_host (
     err   = pslverr;
     if ($isunknown(pslverr) || (!write && $isunknown(prdata)))
       fail($sformatf("APB %s of %03h returned X", write ? "write" : "read", addr));
-    psel    <= 1'b0;
+    select_drive = 1'b0;
     penable <= 1'b0;
   endtask
 
@@ -204,6 +209,54 @@ module tb_det_host (
     repeat (rng.range(poll_min, poll_max)) @(posedge clk);
   endtask
 
+  // RAM chip enables by ring since the last count, for one page of the given stages. Rings of the
+  // stages past it must see none, and a page with more stages must cost more than the one before.
+  int unsigned enables_seen[string];
+  int unsigned last_enables = 0;
+  int unsigned last_stages = 0;
+
+  task automatic count_enables(input int unsigned stages);
+    string rings[6] = '{"raw", "z", "llr1", "llr2", "llr3", "output"};
+    string line = "";
+    int unsigned count;
+    int unsigned total = 0;
+
+    foreach (tb_det_pkg::ring_enables[name]) begin
+      if (name == "unknown") script_error("a RAM outside the known rings was enabled");
+    end
+    foreach (rings[i]) begin
+      count = 0;
+      if (!enables_seen.exists(rings[i])) enables_seen[rings[i]] = 0;
+      if (tb_det_pkg::ring_enables.exists(rings[i])) begin
+        count = tb_det_pkg::ring_enables[rings[i]] - enables_seen[rings[i]];
+        enables_seen[rings[i]] = tb_det_pkg::ring_enables[rings[i]];
+      end
+      line = {line, $sformatf(" %s %0d", rings[i], count)};
+      total += count;
+      if (i >= 2 && i <= 4 && i - 1 > stages && count != 0)
+        script_error($sformatf(
+                     "%0d chip enables in ring %s on a page of %0d stages", count, rings[i], stages
+                     ));
+    end
+    $display("enables: S %0d,%s, total %0d", stages, line, total);
+    // A count for no page marks a window that must be quiet
+    if (stages == 0) begin
+      if (total != 0) script_error($sformatf("%0d chip enables with no page", total));
+      return;
+    end
+    if (total == 0) script_error("no RAM chip enable counted for the page");
+    if (last_stages != 0 && stages > last_stages && total <= last_enables)
+      script_error($sformatf(
+                   "%0d chip enables at S = %0d, not above the %0d at S = %0d",
+                   total,
+                   stages,
+                   last_enables,
+                   last_stages
+                   ));
+    last_enables = total;
+    last_stages  = stages;
+  endtask
+
   function automatic int unsigned phase_statuses_left();
     int unsigned left = 0;
     foreach (statuses[i]) if (statuses[i].phase == tb_det_pkg::phase && i >= next_status) left++;
@@ -230,11 +283,11 @@ module tb_det_host (
     end
 
     // Setup and access phase inside reset; pready is low until the reset ends.
-    paddr <= first == 1 ? AddrId : AddrShape;
+    paddr  <= first == 1 ? AddrId : AddrShape;
     pwrite <= first == 2;
     pwdata <= value;
-    pstrb <= first == 2 ? 4'hf : 4'h0;
-    psel <= 1'b1;
+    pstrb  <= first == 2 ? 4'hf : 4'h0;
+    select_drive = 1'b1;
     penable <= 1'b0;
     @(posedge clk);
     penable <= 1'b1;
@@ -247,8 +300,8 @@ module tb_det_host (
       waited++;
     end while (!pready && waited < 16);
     rdata = prdata;
-    err   = pslverr;
-    psel <= 1'b0;
+    err = pslverr;
+    select_drive = 1'b0;
     penable <= 1'b0;
     if (waited != 1)
       script_error($sformatf("access after reset took %0d cycles, expected one", waited));
@@ -363,6 +416,8 @@ module tb_det_host (
                tb_det_pkg::ram_instances
                ));
       end
+      // enables S: RAM chip enables by ring since the last count, for a page of S stages
+      "enables": count_enables(command.arg[0]);
       default: script_error({"unknown command ", command.op});
     endcase
   endtask
@@ -370,6 +425,7 @@ module tb_det_host (
   initial begin
     block_rst_n = 1'b1;
     psel = 1'b0;
+    select_drive = 1'b0;
     penable = 1'b0;
     paddr = '0;
     pwrite = 1'b0;

@@ -13,6 +13,7 @@ import run_mutants
 
 ROOT = run_mutants.ROOT
 RTL_F = ROOT / "rtl" / "tsr.f"
+DET_RTL_F = ROOT / "rtl" / "tsr_det.f"
 
 # design file: unit, pool
 FILES = {
@@ -34,8 +35,23 @@ FILES = {
     "tsr_alg_lane.v": ("lane", "datapath"),
     "tsr_cand_select.v": ("engine", "datapath"),
     "tsr_soft_out.v": ("engine", "datapath"),
+    "tsr_det_apb_regs.v": ("det_host", "control"),
+    "tsr_det_fifo.v": ("det_host", "control"),
+    "tsr_det_input.v": ("det_input", "control"),
+    "tsr_det_output.v": ("det_output", "control"),
+    "tsr_det_seq.v": ("det_seq", "control"),
+    "tsr_det_ring.v": ("det_ring", "control"),
+    "tsr_det_equalizer.v": ("det_equalizer", "datapath"),
+    "tsr_det_stage.v": ("det_stage", "datapath"),
+    "tsr_det_row_det.v": ("det_row", "datapath"),
+    "tsr_det_row_branch.v": ("det_row", "datapath"),
+    "tsr_det_row_acs.v": ("det_row", "datapath"),
+    "tsr_det_row_back.v": ("det_row", "datapath"),
 }
-NOT_DRAWN = {"tsr_ram_1rw.v", "tsr_ram_1r1w.v", "tsr_top.v"}
+NOT_DRAWN = {"tsr_ram_1rw.v", "tsr_ram_1r1w.v", "tsr_top.v", "tsr_det_top.v"}
+
+# The decoder and the read detector are drawn apart, each from its own file list
+DESIGNS = {"decoder": RTL_F, "detector": DET_RTL_F}
 
 UNIT_TESTS = {
     "host": ["host"],
@@ -45,6 +61,14 @@ UNIT_TESTS = {
     "engine": ["engine_p3", "engine_p4", "engine_p5"],
     "sched": ["sched"],
     "xsyn": ["xsyn"],
+    "det_host": ["det_top"],
+    "det_input": ["det_top"],
+    "det_output": ["det_top"],
+    "det_seq": ["det_top"],
+    "det_ring": ["det_top"],
+    "det_equalizer": ["det_top"],
+    "det_stage": ["det_top"],
+    "det_row": ["det_row"],
 }
 
 # Pool of lines
@@ -89,9 +113,9 @@ def code_lines(path):
         yield number, code
 
 
-def pools():
+def pools(design="decoder"):
     """Candidate lines as 'rtl/FILE:LINE' for the control and the datapath pool."""
-    listed = [word.strip() for word in RTL_F.read_text().splitlines()
+    listed = [word.strip() for word in DESIGNS[design].read_text().splitlines()
               if word.strip().endswith(".v")]
     result = {"control": [], "datapath": []}
     for entry in listed:
@@ -309,8 +333,11 @@ def main():
                         help="build each drawn mutant and take the next line if it does not build")
     parser.add_argument("--dry-run", action="store_true", help="print the rows, leave the table")
     parser.add_argument("--table", type=pathlib.Path, default=run_mutants.TABLE)
+    parser.add_argument("--design", choices=sorted(DESIGNS), default="decoder")
     args = parser.parse_args()
 
+    design_files = {word.strip() for word in DESIGNS[args.design].read_text().splitlines()
+                    if word.strip().endswith(".v")}
     existing = run_mutants.read_table(args.table)
     taken = {(row["file"], row["line"]) for row in existing}
     # Rows that left the mutant table stay in the table of removed rows, so ids are never reused.
@@ -320,10 +347,12 @@ def main():
     new_rows = []
 
     for pool_name, wanted in (("control", args.control), ("datapath", args.datapath)):
-        candidates = pools()[pool_name]
+        candidates = pools(args.design)[pool_name]
         units = sorted({FILES[pathlib.Path(c.split(":")[0]).name][0] for c in candidates})
         count = {unit: 0 for unit in units}
         for row in existing:
+            if row["file"] not in design_files:
+                continue
             unit, pool = FILES[pathlib.Path(row["file"]).name]
             if pool == pool_name:
                 count[unit] += 1

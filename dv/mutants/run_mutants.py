@@ -11,6 +11,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
+import det_tests  # noqa: E402
+import run_tests as top_tests  # noqa: E402
 import run_units  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.rst"
@@ -18,6 +20,7 @@ BUILD = ROOT / "build" / "mutants"
 TABLE_DIRECTIVE = ".. list-table:: Mutants"
 COLUMNS = ["id", "file", "line", "old text", "new text", "test", "waiver"]
 MAX_WAIVERS = 2
+DET_PREFIX = "rtl/tsr_det_"
 MOVE_LIMIT = 30
 TIMEOUT_S = 900
 
@@ -142,6 +145,9 @@ def lint_copy(copy, units, folder):
     sources = []
     for unit in units:
         for filelist in unit[2]:
+            if filelist == "dv/macros.f" and filelist not in sources:
+                sources += ["-f", filelist]
+                continue
             for line in (ROOT / filelist).read_text().splitlines():
                 word = line.strip()
                 if word.startswith("rtl/") and word.endswith(".v"):
@@ -163,9 +169,45 @@ def lint_copy(copy, units, folder):
     return result.returncode == 0, output
 
 
+# The read detector's top-level cases as one test, the broad random cases first so that a kill
+# comes early. It has the shape of a run_units entry, so that lint_copy finds its design files.
+DET_TOP = ("det_top", None, det_tests.FILE_LISTS, det_tests.TOP, [], "")
+DET_FIRST = ["det_random_1", "det_random_2", "det_random_3", "det_s_change"]
+
+
+def det_case_names():
+    names = list(det_tests.load_cases([]))
+    return [name for name in DET_FIRST if name in names] + [name for name in names if name not in DET_FIRST]
+
+
+def run_det_case(name, copy, folder, args):
+    """One read detector case against the copy: (ok, reason)."""
+    out_dir = folder / name
+    out_dir.mkdir(parents=True, exist_ok=True)
+    case_file = os.path.join(det_tests.CASES, name + ".json")
+    code, _ = top_tests.run_logged([sys.executable, os.path.join("dv", "det_gen_case.py"), case_file,
+                                    "--out", str(out_dir)], str(out_dir / "gen.log"),
+                                   timeout=det_tests.GEN_TIMEOUT)
+    if code != 0:
+        return False, "vector generator failed"
+    seed = str(det_tests.load_cases([name])[name].get("seed", 1))
+    lists = [run_units.copy_filelist(path, str(copy), out_dir) for path in det_tests.file_lists()]
+    files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
+    plusargs = f"+case={out_dir} +seed={seed}"
+    command = args.sim_template.replace("{files}", files).replace("{top}", det_tests.TOP)
+    command = command.replace("{seed}", seed).replace("{args}", plusargs)
+    log = out_dir / "sim.log"
+    code, _ = top_tests.run_logged(command.split(), str(log), timeout=args.timeout)
+    if code is None:
+        return False, "time-out"
+    ok, reason = top_tests.read_verdict(str(log), name, code, args.timeout)
+    return ok, f"{name}: {reason}"
+
+
 def units_of(test_names):
     """The run_units entries for a row's tests, or None if one is not a unit test."""
     by_name = {unit[0]: unit for unit in run_units.UNITS}
+    by_name[DET_TOP[0]] = DET_TOP
     if not all(name in by_name for name in test_names):
         return None
     return [by_name[name] for name in test_names]
@@ -177,6 +219,18 @@ def run_tests(units, copy, folder, args):
     """Runs the units against the copy, stopping at the first failure: (state, detail)."""
     timed_out = []
     for unit in units:
+        if unit is DET_TOP:
+            for name in det_case_names():
+                ok, reason = run_det_case(name, copy, folder / "det_top", args)
+                if ok:
+                    continue
+                if reason == "time-out":
+                    timed_out.append(name)
+                elif reason == "vector generator failed":
+                    return "error", f"{name}: vector generator failed"
+                else:
+                    return "fail", reason
+            continue
         for seed in unit[4]:
             label, ok, reason = run_units.run_one(unit, seed, args.sim_template, args.filelist_opt,
                                                   folder / "units", str(copy), args.timeout)
@@ -250,7 +304,9 @@ def main():
         print(f"no mutant named {' '.join(sorted(unknown))}")
         print("mutants: 0 passed, 1 failed")
         return 1
-    waivers = [row["id"] for row in rows if row["waiver"]]
+    # The decoder's rows and the read detector's rows each hold at most MAX_WAIVERS waivers
+    waivers = [row["id"] for row in rows if row["waiver"] and not row["file"].startswith(DET_PREFIX)]
+    det_waivers = [row["id"] for row in rows if row["waiver"] and row["file"].startswith(DET_PREFIX)]
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
     BUILD.mkdir(parents=True, exist_ok=True)
 
@@ -283,9 +339,10 @@ def main():
     survived = counts.get("SURVIVED", 0) + counts.get("WAIVED", 0)
     passed = killed + counts.get("WAIVED", 0)
     failed = len(selected) - passed
-    if len(waivers) > MAX_WAIVERS:
-        print(f"{len(waivers)} waivers ({' '.join(waivers)}), at most {MAX_WAIVERS} are allowed")
-        failed += 1
+    for share, ids in (("decoder", waivers), ("read detector", det_waivers)):
+        if len(ids) > MAX_WAIVERS:
+            print(f"{len(ids)} {share} waivers ({' '.join(ids)}), at most {MAX_WAIVERS} are allowed")
+            failed += 1
     print(f"{killed} killed, {survived} survived")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
