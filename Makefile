@@ -66,6 +66,7 @@ test-top:
 # Bit errors of the design against the floating-point decoder at three points of the waterfall
 accuracy:
 	$(PYTHON) dv/tests/accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/tests/det_accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 test-top-verilator:
 	$(PYTHON) dv/run_tests.py --verilator --smoke --jobs $(JOBS)

@@ -11,6 +11,7 @@ import argparse
 import concurrent.futures
 import json
 import os
+import re
 import shlex
 import sys
 
@@ -21,6 +22,9 @@ FILE_LISTS = ["rtl/tsr_det.f", "dv/macros.f", "dv/det_checkers.f", "dv/det_tb/tb
 TOP = "tb_det_top"
 TESTS_DIR = os.path.join("build", "det_tests")
 GEN_TIMEOUT = 900
+
+# Lines of a case's log that carry a figure, repeated in the summary
+FIGURE_LINE = re.compile(r"^(?:(?:throughput|latency|enables): .*|\[\d+\] no RAM chip enable in .*)$", re.M)
 
 
 def load_cases(names):
@@ -73,6 +77,14 @@ def run_case(args, name):
     return passed, reason, seconds
 
 
+def figure_lines(name):
+    log_path = os.path.join(ROOT, TESTS_DIR, name, "sim.log")
+    if not os.path.exists(log_path):
+        return []
+    with open(log_path, errors="replace") as handle:
+        return [match.group(0) for match in FIGURE_LINE.finditer(handle.read())]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("names", nargs="*", help="cases to run (default: all det_* cases)")
@@ -119,6 +131,10 @@ def main():
             else:
                 unexpected += 1
                 print(f"FAILED: {name}: {reason}")
+    for name in sorted(results):
+        if results[name][0]:
+            for line in figure_lines(name):
+                print(f"{name}: {line}")
     print(f"{passed} passed, {failed} failed")
     return 1 if unexpected else 0
 

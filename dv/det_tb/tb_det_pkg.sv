@@ -14,6 +14,29 @@ package tb_det_pkg;
   int unsigned ram_enables = 0;
   int unsigned ram_instances = 0;
 
+  // RAM chip enables by ring out of reset, for the per-page power figure. Before the first reset
+  // edge the units' enables are X, so that cycle is left out.
+  bit design_out_of_reset = 1'b0;
+  int unsigned ring_enables[string];
+
+  function automatic bit path_has(string path, string part);
+    for (int i = 0; i + part.len() <= path.len(); i++) begin
+      if (path.substr(i, i + part.len() - 1) == part) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ring of a RAM wrapper from its instance path: raw, z, llr1 to llr3 or output
+  function automatic string ring_of(string path);
+    if (path_has(path, "u_raw_ring")) return "raw";
+    if (path_has(path, "u_z_ring")) return "z";
+    for (int s = 0; s < 3; s++) begin
+      if (path_has(path, $sformatf("g_llr_ring[%0d]", s))) return $sformatf("llr%0d", s + 1);
+    end
+    if (path_has(path, "u_output")) return "output";
+    return "unknown";
+  endfunction
+
   // Pages of the case, in submission order across phases
   typedef struct {
     int unsigned phase;

@@ -5,10 +5,16 @@ module tb_det_ram_probe (
 );
   import tb_det_pkg::*;
 
-  initial tb_det_pkg::ram_instances++;
+  string ring;
+
+  initial begin
+    tb_det_pkg::ram_instances++;
+    ring = tb_det_pkg::ring_of($sformatf("%m"));
+  end
 
   always @(posedge clk) begin
     if (tb_det_pkg::counting_enables && ce !== 1'b0) tb_det_pkg::ram_enables++;
+    if (tb_det_pkg::design_out_of_reset && ce !== 1'b0) tb_det_pkg::ring_enables[ring]++;
   end
 
 endmodule

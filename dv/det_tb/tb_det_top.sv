@@ -135,6 +135,8 @@ module tb_det_top;
 
   assign rst_n = por_done && block_rst_n;
 
+  always @(rst_n) tb_det_pkg::design_out_of_reset = rst_n;
+
   // Design
   tsr_det_top u_dut (
       .clk(clk),
@@ -253,6 +255,14 @@ module tb_det_top;
     if (rst_n && in_tvalid && in_tready && in_tuser) open_cycle.push_back(tb_pkg::cycle);
   end
 
+  // Output beats to a file for the accuracy run (+capture_out)
+  int capture_fd = 0;
+
+  always @(posedge clk) begin
+    if (capture_fd != 0 && rst_n && out_tvalid && out_tready)
+      $fdisplay(capture_fd, "%0d %0d %016h", out_tuser, out_tlast, out_tdata);
+  end
+
   // Steady-state cycles a page from the spacing of the last beats, past the first pages
   task automatic report_throughput();
     int unsigned count;
@@ -291,6 +301,7 @@ module tb_det_top;
         "checked %0d output beats, %0d pages out, %0d status words, %0d stage LLR writes, at cycle %0d",
         u_scoreboard.beats_checked, u_scoreboard.pages_done, u_host.statuses_read,
         llr_writes_checked, tb_pkg::cycle);
+    if (capture_fd != 0) $fclose(capture_fd);
     if (error_count == 0) $display("TEST PASSED %s", test_name);
     else begin
       $display("TEST FAILED %s: %s", test_name, first_error);
@@ -305,6 +316,10 @@ module tb_det_top;
     if (error_count == 0) u_read_channel.load(case_dir);
     if (error_count == 0) u_scoreboard.load(case_dir);
     if (error_count == 0) u_host.load(case_dir);
+    if (error_count == 0 && $test$plusargs("capture_out")) begin
+      capture_fd = $fopen({case_dir, "/out_rtl.txt"}, "w");
+      if (capture_fd == 0) fail({"cannot open ", case_dir, "/out_rtl.txt"});
+    end
     $display("case %s: seed %0d, %0d pages, watchdog %0d cycles", test_name, seed, pages.size(),
              watchdog);
     if (error_count != 0) finish_test();
