@@ -74,7 +74,7 @@ A pulse is high for one cycle. Per-engine fields are packed with engine e at [e*
      - the oldest job whose frame is not consumed yet
    * - input to queue, scheduler
      - load_done, load_len_err, load_dropped, load_half
-     - pulse in the cycle of the frame's last write, with its outcome
+     - pulse with the request of the frame's last write, with its outcome
    * - queue to scheduler
      - head_valid, head_loaded, head_marked, head_dropped, head_len_err, head_half, head_tag, head_mode, with pop, mark_oldest and any_unmarked back
      - the oldest job, its pop at decode start or retire, and abort marking
@@ -83,7 +83,7 @@ A pulse is high for one cycle. Per-engine fields are packed with engine e at [e*
      - which sample half the next frame fills, and whether it is free
    * - input to frame store
      - smp_wr_en[1:0], smp_wr_half, smp_wr_bank[3:0], smp_wr_addr[19:0], smp_wr_data[59:0]
-     - the two symbols of a beat, written in the same cycle
+     - the two symbols of a beat, written in the same cycle, one cycle after the beat
    * - scheduler to frame store
      - disp_valid, disp_group[5:0], disp_mask, disp_cols, disp_first, disp_half, disp_n, disp_alpha, with disp_busy back
      - one group dispatch (pulse) and the stream's busy flag
@@ -373,7 +373,9 @@ Input
 
 tsr_input has four states: IDLE (between frames), LOAD (beats written two symbols each), FILL (zero-fill after an early tlast) and SKIP (beats dropped up to a late tlast). s_axis_tready comes from a register and is gated by rst_n. In IDLE it is set when a job waits at the load side of the queue and either the fill half is free or the job is marked. Beats without tuser are then accepted and dropped, and a beat with tuser opens the frame. The geometry (n and the fill half) follows the waiting job until the frame opens.
 
-An accepted beat writes its two symbols straight into the banks in the same cycle, and a frame takes ceil(n^2 / 2) cycles without detector stalls. For odd n the second symbol of the last beat is not written. A marked job's frame is accepted without writes (load_dropped). An early tlast drops tready and writes zeros two symbols a cycle up to the last symbol. A full frame without tlast moves to SKIP. load_done pulses in the cycle of the last write, with the length error and the half, and the next frame can open after one idle cycle. len_err_event sets the interrupt cause.
+An accepted beat requests the writes of its two symbols, and a frame takes ceil(n^2 / 2) cycles without detector stalls. For odd n the second symbol of the last beat is not written. A marked job's frame is accepted without writes (load_dropped). An early tlast drops tready and requests zeros two symbols a cycle up to the last symbol. A full frame without tlast moves to SKIP. load_done pulses with the last request, with the length error and the half, and the next frame can open after one idle cycle. len_err_event sets the interrupt cause.
+
+The requests pass through one register stage (enables, half, banks, addresses and data) before they reach the banks, so no input port has a combinational path to a RAM pin. The last write of a frame therefore lands one cycle after load_done. A frame that starts decoding at once is first read by the stream three cycles after load_done, so the stage costs no cycle at the ports.
 
 Output
 ------
@@ -470,10 +472,9 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
 Notes for layout
 ----------------
 
-A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. Three kinds of path deserve attention on the chip:
+A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. Two kinds of path deserve attention on the chip:
 
 - The sweep's valid and degree registers of each engine fan out to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
-- The input writes s_axis_tdata into the sample macros in the cycle it arrives, and s_axis_tvalid gates their chip enables. The input delay budget therefore covers a path into the macros.
 - m_axis_tready steers the output register and, through the count of kept bits, the shift of the 160-bit accumulator.
 
 The constraints give each port 30% of the period outside the block.

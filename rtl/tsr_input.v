@@ -1,9 +1,9 @@
 // Input stream unit: loads a frame's samples into the fill half of the sample buffer.
 // A beat with tuser opens the frame of the job at the load side of the queue, and every
-// accepted beat writes its two symbols straight into the banks, so a frame can follow
-// the previous one after a single idle cycle. An early tlast zero-fills the rest of the
-// frame two symbols a cycle, a late one drops beats up to tlast, and a marked job's
-// frame is consumed without writes.
+// accepted beat writes its two symbols through one register stage into the banks, so a
+// frame can follow the previous one after a single idle cycle. An early tlast zero-fills
+// the rest of the frame two symbols a cycle, a late one drops beats up to tlast, and a
+// marked job's frame is consumed without writes.
 `include "tsr_defs.vh"
 
 module tsr_input (
@@ -87,14 +87,39 @@ module tsr_input (
   wire write_fill = (state_reg == ST_FILL);
   wire write_pair = write_beat || write_fill;
 
-  assign smp_wr_en[0] = write_pair;
-  assign smp_wr_en[1] = write_pair && !sym0_final;
-  assign smp_wr_half = half_reg;
-  assign smp_wr_bank[0+:BANK_W] = row_reg[BANK_W-1:0] + col_reg[BANK_W-1:0];
-  assign smp_wr_bank[BANK_W+:BANK_W] = row1[BANK_W-1:0] + col1[BANK_W-1:0];
-  assign smp_wr_addr[0+:ADDR_W] = {row_reg, col_reg[IDX_W-1:BANK_W]};
-  assign smp_wr_addr[ADDR_W+:ADDR_W] = {row1, col1[IDX_W-1:BANK_W]};
-  assign smp_wr_data = write_fill ? {2 * SYM_W{1'b0}} : s_axis_tdata[2*SYM_W-1:0];
+  // Write stage. The pair is registered once, so no input port reaches a RAM pin in the
+  // cycle it arrives. load_done stays with the last request, a cycle ahead of its write,
+  // which is safe because the stream reads a frame no earlier than three cycles later.
+  reg [1:0] wr_en_reg;
+  reg wr_half_reg;
+  reg [2*BANK_W-1:0] wr_bank_reg;
+  reg [2*ADDR_W-1:0] wr_addr_reg;
+  reg [2*SYM_W-1:0] wr_data_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_en_reg <= 2'b00;
+    end else begin
+      wr_en_reg <= {write_pair && !sym0_final, write_pair};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (write_pair) begin
+      wr_half_reg <= half_reg;
+      wr_bank_reg[0+:BANK_W] <= row_reg[BANK_W-1:0] + col_reg[BANK_W-1:0];
+      wr_bank_reg[BANK_W+:BANK_W] <= row1[BANK_W-1:0] + col1[BANK_W-1:0];
+      wr_addr_reg[0+:ADDR_W] <= {row_reg, col_reg[IDX_W-1:BANK_W]};
+      wr_addr_reg[ADDR_W+:ADDR_W] <= {row1, col1[IDX_W-1:BANK_W]};
+      wr_data_reg <= write_fill ? {2 * SYM_W{1'b0}} : s_axis_tdata[2*SYM_W-1:0];
+    end
+  end
+
+  assign smp_wr_en   = wr_en_reg;
+  assign smp_wr_half = wr_half_reg;
+  assign smp_wr_bank = wr_bank_reg;
+  assign smp_wr_addr = wr_addr_reg;
+  assign smp_wr_data = wr_data_reg;
 
   // Frame end
   reg done;

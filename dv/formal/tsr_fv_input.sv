@@ -81,18 +81,44 @@ module tsr_fv_input (
     if (rst_n && !load_done_reg) assume (fill_half == fill_half_reg);
   end
 
-  // Frame in progress and the next element to write
+  // Frames as the port delimits them
   reg frame_reg;
   reg dropped_reg;
-  reg [5:0] n_reg;
-  reg [5:0] row_reg;
-  reg [5:0] col_reg;
 
   wire accept = s_axis_tvalid && s_axis_tready;
   wire opening = !frame_reg && accept && s_axis_tuser;
   wire in_frame = frame_reg || opening;
   wire dropped = opening ? job_marked : dropped_reg;
-  wire [5:0] n = opening ? job_n : n_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || load_done) frame_reg <= 1'b0;
+    else frame_reg <= in_frame;
+    if (opening) dropped_reg <= job_marked;
+  end
+
+  // The same frames one cycle later, where their writes reach the banks
+  reg open_late_reg;
+  reg done_late_reg;
+  reg open_marked_late_reg;
+  reg [5:0] open_n_late_reg;
+
+  always @(posedge clk) begin
+    open_late_reg <= rst_n && opening;
+    done_late_reg <= rst_n && load_done;
+    open_marked_late_reg <= job_marked;
+    open_n_late_reg <= job_n;
+  end
+
+  // Frame whose writes are due and the next element to write
+  reg wframe_reg;
+  reg wdropped_reg;
+  reg [5:0] n_reg;
+  reg [5:0] row_reg;
+  reg [5:0] col_reg;
+
+  wire write_frame = wframe_reg || open_late_reg;
+  wire write_dropped = open_late_reg ? open_marked_late_reg : wdropped_reg;
+  wire [5:0] n = open_late_reg ? open_n_late_reg : n_reg;
 
   wire [5:0] row1 = (col_reg == n - 6'd1) ? row_reg + 6'd1 : row_reg;
   wire [5:0] col1 = (col_reg == n - 6'd1) ? 6'd0 : col_reg + 6'd1;
@@ -103,18 +129,18 @@ module tsr_fv_input (
   wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : col_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || load_done) begin
-      frame_reg <= 1'b0;
+    if (!rst_n || done_late_reg) begin
+      wframe_reg <= 1'b0;
       row_reg <= 6'd0;
       col_reg <= 6'd0;
     end else begin
-      frame_reg <= in_frame;
+      wframe_reg <= write_frame;
       row_reg <= row_after;
       col_reg <= col_after;
     end
-    if (opening) begin
-      dropped_reg <= job_marked;
-      n_reg <= job_n;
+    if (open_late_reg) begin
+      wdropped_reg <= open_marked_late_reg;
+      n_reg <= open_n_late_reg;
     end
   end
 
@@ -123,7 +149,7 @@ module tsr_fv_input (
   reg half_reg;
 
   always @(posedge clk) begin
-    if (!rst_n || load_done) half_set_reg <= 1'b0;
+    if (!rst_n || done_late_reg) half_set_reg <= 1'b0;
     else if (smp_wr_en[0]) half_set_reg <= 1'b1;
     if (smp_wr_en[0] && !half_set_reg) half_reg <= smp_wr_half;
   end
@@ -137,14 +163,14 @@ module tsr_fv_input (
     if (rst_n) begin
       a_pair_banks_differ : assert (smp_wr_en != 2'b11 || smp_wr_bank[1:0] != smp_wr_bank[3:2]);
       a_second_write_pairs : assert (!smp_wr_en[1] || smp_wr_en[0]);
-      a_write_in_frame : assert (smp_wr_en == 2'b00 || (in_frame && !dropped));
+      a_write_in_frame : assert (smp_wr_en == 2'b00 || (write_frame && !write_dropped));
       a_write_first : assert (!smp_wr_en[0] || (smp_wr_bank[1:0] == bank0 && smp_wr_addr[ADDR_W-1:0] == addr0));
       a_write_second : assert (!smp_wr_en[1] ||
           (smp_wr_bank[3:2] == bank1 && smp_wr_addr[2*ADDR_W-1:ADDR_W] == addr1));
       a_write_inside : assert (!smp_wr_en[0] || row_reg < n);
       a_write_half : assert (!smp_wr_en[0] || !half_set_reg || smp_wr_half == half_reg);
-      a_frame_complete : assert (!load_done || dropped || (row_after == n && col_after == 6'd0));
-      a_dropped_empty : assert (!load_done || !dropped || (row_after == 6'd0 && col_after == 6'd0));
+      a_frame_complete : assert (!done_late_reg || write_dropped || (row_after == n && col_after == 6'd0));
+      a_dropped_empty : assert (!done_late_reg || !write_dropped || (row_after == 6'd0 && col_after == 6'd0));
       a_done_in_frame : assert (!load_done || in_frame);
       a_done_flag : assert (!load_done || load_dropped == dropped);
     end
@@ -154,34 +180,44 @@ module tsr_fv_input (
   always @(posedge clk) begin
     if (rst_n) begin
       c_row_change : cover (smp_wr_en == 2'b11 && row1 != row_reg && n[0]);
-      c_fill : cover (dut.state_reg == 2'd2 && smp_wr_en == 2'b11);
+      c_fill : cover (dut.state_reg == 2'd2 && dut.write_pair);
       c_dropped : cover (load_done && load_dropped);
     end
   end
 
-  // Lemmas that make the proof inductive
+  // Lemmas that make the proof inductive. The input's position runs one pair ahead of the
+  // harness's while a write waits in the write stage.
   always @(posedge clk) begin
     if (rst_n) begin
       l_state : assert (frame_reg == (dut.state_reg != 2'd0));
-      l_position : assert ((frame_reg && dropped_reg) || (dut.state_reg == 2'd3) ||
-          (dut.row_reg == row_reg && dut.col_reg == col_reg));
-      l_skip : assert (dut.state_reg != 2'd3 || dropped_reg || (row_reg == n_reg && col_reg == 6'd0));
-      l_size : assert (!frame_reg || (dut.n_last_reg == n_reg - 6'd1 && n_reg >= `TSR_NMIN &&
-          n_reg <= `TSR_NMAX));
-      l_inside : assert (!frame_reg || ((dut.state_reg == 2'd3) ? (dut.row_reg == n_reg && dut.col_reg <= 6'd1) :
-          (dut.row_reg < n_reg)));
+      l_late_open : assert ((frame_reg && !wframe_reg) == (open_late_reg && !done_late_reg));
+      l_late_frame : assert (wframe_reg == (!open_late_reg && (frame_reg || done_late_reg)));
+      l_done_gap : assert (!done_late_reg || (!frame_reg && !dut.tready_reg));
+      l_late_dropped : assert (!frame_reg || (open_late_reg ? open_marked_late_reg : wdropped_reg) == dropped_reg);
+      l_late_n : assert (!frame_reg || (open_late_reg ? open_n_late_reg : n_reg) == dut.n_last_reg + 6'd1);
+      l_write_idle : assert (frame_reg || done_late_reg || !dut.wr_en_reg[0]);
+      l_position : assert (!frame_reg || dut.drop_reg || (dut.state_reg == 2'd3) ||
+          (dut.row_reg == row_after && dut.col_reg == col_after));
+      l_idle_position : assert (frame_reg || (dut.row_reg == 6'd0 && dut.col_reg == 6'd0));
+      l_skip : assert (dut.state_reg != 2'd3 || dropped_reg || (row_after == n && col_after == 6'd0));
+      l_size : assert (!frame_reg || (dut.n_last_reg >= `TSR_NMIN - 1 && dut.n_last_reg <= `TSR_NMAX - 1));
+      l_write_size : assert (!write_frame || (n >= `TSR_NMIN && n <= `TSR_NMAX));
+      l_inside : assert (!frame_reg || ((dut.state_reg == 2'd3) ? (dut.row_reg == dut.n_last_reg + 6'd1 &&
+          dut.col_reg <= 6'd1) : (dut.row_reg <= dut.n_last_reg)));
       l_even : assert (!frame_reg || (dut.state_reg == 2'd3) ||
-          ((dut.row_reg[0] & n_reg[0]) ^ dut.col_reg[0]) == 1'b0);
-      l_col : assert (!frame_reg || col_reg < n_reg);
+          ((dut.row_reg[0] & !dut.n_last_reg[0]) ^ dut.col_reg[0]) == 1'b0);
+      l_col : assert (!write_frame || col_reg < n);
       l_drop : assert (!frame_reg || dut.drop_reg == dropped_reg);
-      l_drop_position : assert (!frame_reg || !dropped_reg || (row_reg == 6'd0 && col_reg == 6'd0));
-      l_drop_inside : assert (!frame_reg || !dropped_reg || dut.row_reg <= n_reg);
+      l_drop_position : assert (!write_frame || !write_dropped || (row_reg == 6'd0 && col_reg == 6'd0));
+      l_drop_write : assert (!write_frame || !write_dropped || !dut.wr_en_reg[0]);
+      l_drop_inside : assert (!frame_reg || !dropped_reg || dut.row_reg <= dut.n_last_reg + 6'd1);
       l_ready : assert (dut.state_reg != 2'd0 || !dut.tready_reg ||
           (job_valid_reg && dut.n_last_reg == job_n_reg - 6'd1 && job_n_reg >= `TSR_NMIN && job_n_reg <= `TSR_NMAX));
       l_fill : assert (dut.state_reg != 2'd2 || !dut.tready_reg);
-      l_idle : assert (frame_reg || (row_reg == 6'd0 && col_reg == 6'd0));
+      l_idle : assert (write_frame || (row_reg == 6'd0 && col_reg == 6'd0));
       l_half : assert (!frame_reg || !half_set_reg || dut.half_reg == half_reg);
-      l_half_set : assert (half_set_reg == (frame_reg && (row_reg != 6'd0 || col_reg != 6'd0)));
+      l_half_pending : assert (!dut.wr_en_reg[0] || !half_set_reg || dut.wr_half_reg == half_reg);
+      l_half_set : assert (half_set_reg == (write_frame && (row_reg != 6'd0 || col_reg != 6'd0)));
     end
   end
 

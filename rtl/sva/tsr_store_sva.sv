@@ -58,6 +58,35 @@ module tsr_input_sva (
   a_load_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !load_done);
 
+  // Frames as the port delimits them
+  logic frame_reg;
+  logic dropped_reg;
+
+  wire  accept = s_axis_tvalid && s_axis_tready;
+  wire  opening = !frame_reg && accept && s_axis_tuser;
+  wire  in_frame = frame_reg || opening;
+  wire  dropped = opening ? job_marked : dropped_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done) frame_reg <= 1'b0;
+    else frame_reg <= in_frame;
+    if (opening) dropped_reg <= job_marked;
+  end
+
+  // The writes reach the banks one cycle after their beat, so the frames that
+  // the write checks follow are the port's frames one cycle late.
+  logic open_late_reg;
+  logic done_late_reg;
+  logic open_marked_late_reg;
+  logic [5:0] open_n_late_reg;
+
+  always_ff @(posedge clk) begin
+    open_late_reg <= rst_n && opening;
+    done_late_reg <= rst_n && load_done;
+    open_marked_late_reg <= job_marked;
+    open_n_late_reg <= job_n;
+  end
+
   // Next element in order
   logic model_frame_reg;
   logic model_dropped_reg;
@@ -65,11 +94,9 @@ module tsr_input_sva (
   logic [5:0] model_row_reg;
   logic [5:0] model_col_reg;
 
-  wire accept = s_axis_tvalid && s_axis_tready;
-  wire opening = !model_frame_reg && accept && s_axis_tuser;
-  wire in_frame = model_frame_reg || opening;
-  wire dropped = opening ? job_marked : model_dropped_reg;
-  wire [5:0] n = opening ? job_n : model_n_reg;
+  wire write_frame = model_frame_reg || open_late_reg;
+  wire write_dropped = open_late_reg ? open_marked_late_reg : model_dropped_reg;
+  wire [5:0] n = open_late_reg ? open_n_late_reg : model_n_reg;
 
   wire [5:0] row1 = (model_col_reg == n - 6'd1) ? model_row_reg + 6'd1 : model_row_reg;
   wire [5:0] col1 = (model_col_reg == n - 6'd1) ? 6'd0 : model_col_reg + 6'd1;
@@ -80,18 +107,18 @@ module tsr_input_sva (
   wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : model_col_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load_done) begin
+    if (!rst_n || done_late_reg) begin
       model_frame_reg <= 1'b0;
       model_row_reg   <= 6'd0;
       model_col_reg   <= 6'd0;
     end else begin
-      model_frame_reg <= in_frame;
+      model_frame_reg <= write_frame;
       model_row_reg   <= row_after;
       model_col_reg   <= col_after;
     end
-    if (opening) begin
-      model_dropped_reg <= job_marked;
-      model_n_reg <= job_n;
+    if (open_late_reg) begin
+      model_dropped_reg <= open_marked_late_reg;
+      model_n_reg <= open_n_late_reg;
     end
   end
 
@@ -105,7 +132,7 @@ module tsr_input_sva (
   logic model_half_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load_done) model_half_set_reg <= 1'b0;
+    if (!rst_n || done_late_reg) model_half_set_reg <= 1'b0;
     else if (smp_wr_en[0]) model_half_set_reg <= 1'b1;
     if (smp_wr_en[0] && !model_half_set_reg) model_half_reg <= smp_wr_half;
   end
@@ -122,7 +149,7 @@ module tsr_input_sva (
   wire [12:0] written_count = written_count_reg + 13'(smp_wr_en[0]) + 13'(smp_wr_en[1]);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load_done) begin
+    if (!rst_n || done_late_reg) begin
       for (int row = 0; row < 64; row++) written_reg[row] <= '0;
       written_count_reg <= '0;
     end else begin
@@ -134,7 +161,7 @@ module tsr_input_sva (
 
   // Every write lands on the next element in order, once, inside the frame
   a_write_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) (|smp_wr_en) |-> in_frame && !dropped);
+  assert property (@(posedge clk) disable iff (!rst_n) (|smp_wr_en) |-> write_frame && !write_dropped);
 
   a_write_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,14 +187,15 @@ module tsr_input_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     smp_wr_en[0] && model_half_set_reg |-> smp_wr_half == model_half_reg);
 
-  // Frame end
+  // Frame end: load_done comes with the last request, and the last write lands a cycle later
   a_frame_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_done && !dropped |-> (row_after == n) && (col_after == 6'd0) && (written_count == 13'(n) * 13'(n)));
+    done_late_reg && !write_dropped |-> (row_after == n) && (col_after == 6'd0) &&
+      (written_count == 13'(n) * 13'(n)));
 
   a_dropped_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_done && dropped |-> (row_after == 6'd0) && (col_after == 6'd0) && (written_count == 13'd0));
+    done_late_reg && write_dropped |-> (row_after == 6'd0) && (col_after == 6'd0) && (written_count == 13'd0));
 
   a_done_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |-> in_frame);
