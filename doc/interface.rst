@@ -39,7 +39,7 @@ Both streams follow AXI4-Stream: a beat transfers in a cycle with tvalid and tre
 Reset
 -----
 
-The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. A frame that was partly sent on the output ends there, without its status beat. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
+The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. A frame that was partly sent on the output ends there, without its status beat, and a status beat that transferred in the last cycle before reset leaves no status word. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
 
 The detector is not reset with the block and may be in the middle of a frame. After reset the input discards beats until one carries s_axis_tuser, so the tail of an old frame never pairs with a new job.
 
@@ -81,6 +81,8 @@ others      zero
 A frame with k = 56 has 294 data beats and a status beat. An aborted job sends nothing on the output.
 
 Frames leave in submission order. m_axis_tready may be held low for any time, and the decoder goes on decoding into its second decision buffer until both are full.
+
+m_axis_tvalid, m_axis_tdata, m_axis_tlast and m_axis_tuser come from registers, and m_axis_tready only enables registers. While m_axis_tready is high the output can send a beat in every cycle, but it packs only 24 bits of symbols a cycle, so a frame streams at about one beat in 2.7 cycles. During a stall it keeps up to four beats ready. Once m_axis_tready has been low for 20 cycles or more with at least four data beats of the frame left, the next four beats transfer in consecutive cycles after it rises. For example, a page buffer that holds m_axis_tready low for the first 100 cycles of every frame receives each frame's first four beats in four consecutive cycles.
 
 Status word
 -----------
@@ -157,7 +159,7 @@ A frame decodes once it is fully loaded, the engines are free and a decision buf
 Status queue
 ------------
 
-The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
+The status queue holds eight words. A frame's status word is queued in the cycle after its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
 
 Abort
 -----
