@@ -380,7 +380,9 @@ The requests pass through one register stage (enables, half, banks, addresses an
 Output
 ------
 
-tsr_output works through the frame records in strict alternation. For a decoded frame (state DATA) it issues a read of four symbols of one row per cycle (fewer in the last group of a row) while the 160-bit accumulator has room for the reads in flight, packs the symbols LSB first and moves every full 64-bit beat into a single output register. The last beat is zero-padded. It then loads the status beat (status word, n, k) once the status FIFO has room (STATUS), and pushes the word and releases the record in the cycle the beat transfers (SENT). An aborted record sends no beat and only pushes its status (ABORT). m_axis_tvalid and the data come from registers, and m_axis_tvalid is gated by rst_n.
+tsr_output works through the frame records in strict alternation. For a decoded frame (state DATA) it issues a read of four symbols of one row per cycle (fewer in the last group of a row) while the 160-bit accumulator has room for the reads in flight, packs the symbols LSB first and moves every full 64-bit beat into a two-entry register slice. The last beat is zero-padded. It then loads the status beat (status word, n, k) into the slice once the status FIFO has room (STATUS), and pushes the word and releases the record in the cycle after the beat transfers (SENT). An aborted record sends no beat and only pushes its status (ABORT). m_axis_tvalid and the data come from registers, and m_axis_tvalid is gated by rst_n.
+
+The slice is an output register with a skid entry behind it. The accumulator may hand over a beat whenever the skid entry is empty, and that decision reads only registers. The beat goes into the output register if it is empty or being sent, and into the skid entry otherwise. A stalled output register is refilled from the skid entry in the cycle it sends. m_axis_tready thus only enables the slice registers and the flop that records the transfer of a status beat, and it no longer reaches the accumulator's shifter or counters. The status push waits for that flop, one cycle after the transfer. With m_axis_tready high the slice adds no bubble, and after a long stall the page buffer gets the two beats of the slice and two full beats of the accumulator in four consecutive cycles.
 
 At k = 56 a frame is 784 reads and 294 data beats. With m_axis_tready always high the output is read-limited at 24 bits a cycle, and a simulation showed 789 cycles from the start of a frame's output to its status beat. This is well within a decode, and the output holds up the decoder only when the page buffer stalls for longer than a frame.
 
@@ -455,7 +457,7 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
    * - tsr_ram_1r1w
      - a read never meets a write of the same entry
    * - tsr_output
-     - tvalid low in reset, a beat held until it transfers, reads only of a valid record, read data two cycles after the read, status push only with room, release only of a valid record, the reserved room equal to the accumulator plus the reads in flight and never above 160 bits
+     - tvalid low in reset, a beat held until it transfers, the skid entry filled only behind a stalled beat and never pushed when full, a beat offered in the cycle after a transfer whenever the slice had another, the status push in the cycle after the status beat, reads only of a valid record, read data two cycles after the read, status push only with room, release only of a valid record, the reserved room equal to the accumulator plus the reads in flight and never above 160 bits
    * - tsr_scheduler
      - every word dispatched exactly once per half-iteration and below n, no empty group, groups at least II apart, the barrier and a half-iteration start with no word in flight, barrier turnaround within 10 cycles, records written only into a free half, at most one abort target per request and none without a request, frames start only on a loaded sample half
    * - tsr_xsyn_acc
@@ -472,9 +474,8 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
 Notes for layout
 ----------------
 
-A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. Two kinds of path deserve attention on the chip:
+A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. The path that deserves attention on the chip is the fan-out of the sweep's valid and degree registers of each engine to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
 
-- The sweep's valid and degree registers of each engine fan out to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
-- m_axis_tready steers the output register and, through the count of kept bits, the shift of the 160-bit accumulator.
+No input port reaches a RAM pin, and s_axis_tready and m_axis_tvalid come from registers. m_axis_tready only enables the output's register slice and one flop.
 
 The constraints give each port 30% of the period outside the block.

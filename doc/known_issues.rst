@@ -9,7 +9,7 @@ item                                reason
 four-engine top layout              make pnr lays out the top with one engine, where the WC setup slack is 42 ps on paths from the APB inputs. The constraints time the ports against an ideal clock, so hold repair adds the clock tree's depth to every input path, and the deeper tree of the four-engine top may leave less margin there
 gate-level checks                   make gatesim runs the reset test and one top-level case on the netlist, but the gate build leaves out the bound checkers and the testbench's probes of RTL internals, so cases with aborts or events timed on internal counts cannot run there
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
-paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and m_axis_tready reaches the output's beat register through its shifter. rst_n gates four outputs as the interface requires. An integrator must budget these paths
+paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
 port drive and load                 the constraint files set no driving cell or load on the ports, so the port timing assumes ideal drivers and no load
 formatting                          the RTL is formatted with Verible, but no CI target checks it
 second DRC check                    make pnr passes a block on the router's own DRC report. OpenROAD's detailed-route DRC check, run once by hand on the final layouts, reported 166 violations on the frame store and 31 on tsr_alg_lane, single nets spread over the die, which were not investigated

@@ -14,8 +14,11 @@ A case is a JSON object:
   stalls      source (per mille), source_gap and source_gap_max (rare idle
               gaps before a frame, count per 100,000 cycles), sink (per
               mille), sink_long, sink_long_min and sink_long_max (rare long
-              page buffer stalls) and sink_start (cycle before which
-              the page buffer takes nothing)
+              page buffer stalls), sink_start (cycle before which the page
+              buffer takes nothing) and sink_mode: "random" (the stalls
+              above), "toggle" (tready toggles every cycle) or "frame_hold"
+              (tready low for the first sink_hold cycles of every frame,
+              default 100, then high)
   mode        mode fields shared by every job: n, r, p, cap, early_stop,
               bypass_en, bypass_thr, alpha, beta
   jobs        list of jobs in submission order, each with tag, optional
@@ -99,6 +102,7 @@ ABORT_STATES = {"none": 0, "wait": 1, "load": 2, "loaded": 3, "decode": 4, "any"
 HOLDS = {None: 0, "first": 1, "last": 2}
 RANDOM_MODES = [(32, 3, 3), (33, 3, 4), (35, 5, 3), (40, 5, 3), (45, 3, 5), (36, 7, 3)]
 SWEEP_EBN0 = [4.0, 5.0, 6.0, 7.0, 9.0]
+SINK_MODES = {"random": 0, "toggle": 1, "frame_hold": 2}
 
 
 def sweep_job(case, index, rng):
@@ -308,12 +312,16 @@ def estimate_watchdog(case, modes, frames):
     engines = case.get("engines", 4)
     slow_in = 1000 / max(1, 1000 - stalls.get("source", 0))
     slow_out = 1000 / max(1, 1000 - stalls.get("sink", 0))
+    sink_mode = stalls.get("sink_mode", "random")
+    if sink_mode == "toggle":
+        slow_out = 2
+    hold = stalls.get("sink_hold", 100) if sink_mode == "frame_hold" else 0
     total = 20000
     for mode, beats in zip(modes, frames):
         interval = 126 if mode.p == 5 else 63
         half = -(-mode.n // engines) * interval + 400
         out_beats = -(-6 * mode.k * mode.k // 64) + 1
-        total += mode.cap * half + len(beats) * slow_in + 3 * out_beats * slow_out
+        total += mode.cap * half + len(beats) * slow_in + 3 * out_beats * slow_out + hold
     long_stalls = 1 + total * stalls.get("sink_long", 0) // 100000
     total += long_stalls * stalls.get("sink_long_max", 0) if stalls.get("sink_long", 0) else 0
     total += stalls.get("sink_start", 0)
@@ -482,6 +490,8 @@ def generate(case_path, out_dir):
         "source_stall": stalls.get("source", 0),
         "source_gap": stalls.get("source_gap", 0),
         "source_gap_max": stalls.get("source_gap_max", 1),
+        "sink_mode": SINK_MODES[stalls.get("sink_mode", "random")],
+        "sink_hold": stalls.get("sink_hold", 100),
         "sink_stall": stalls.get("sink", 0),
         "sink_long": stalls.get("sink_long", 0),
         "sink_long_min": stalls.get("sink_long_min", 1000),

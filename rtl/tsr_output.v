@@ -1,8 +1,9 @@
 // Output unit: sends each completed decision half as packed information symbols and a
 // status beat, one frame record at a time, halves in strict alternation from half 0.
 // Reads of four symbols go out one a cycle while the bit accumulator has room, and
-// full 64-bit beats leave through a single output register. The status word is pushed
-// in the cycle the status beat transfers, and an aborted record only pushes its status.
+// full 64-bit beats leave through a two-entry register slice, so m_axis_tready only
+// enables registers. The status word is pushed in the cycle after the status beat
+// transfers, and an aborted record only pushes its status.
 `include "tsr_defs.vh"
 
 module tsr_output (
@@ -104,11 +105,15 @@ module tsr_output (
   reg [2:0] rd_p1_syms_reg;
   reg [2:0] rd_p2_syms_reg;
 
+  // Register slice: the output register and a skid entry behind it
   reg [BEAT_W-1:0] tdata_reg;
   reg tvalid_reg;
   reg tlast_reg;
+  reg [BEAT_W-1:0] skid_data_reg;
+  reg skid_valid_reg;
+  reg skid_last_reg;
 
-  wire slot_free = !tvalid_reg || m_axis_tready;
+  wire slot_free = !skid_valid_reg;
   wire reads_idle = reads_done_reg && !rd_p1_valid_reg && !rd_p2_valid_reg;
   wire in_data = (state_reg == ST_DATA);
   wire emit_full = in_data && slot_free && (acc_cnt_reg >= BEAT_BITS);
@@ -158,10 +163,13 @@ module tsr_output (
     rd_p2_syms_reg <= rd_p1_syms_reg;
   end
 
-  // Frame sequence
+  // Frame sequence. The status push waits for the cycle after the status beat
+  // transfers, so m_axis_tready reaches only a flop here.
+
+  reg  status_sent_reg;
 
   wire status_load = (state_reg == ST_STATUS) && slot_free && !stat_full;
-  wire status_sent = (state_reg == ST_SENT) && m_axis_tvalid && m_axis_tready;
+  wire status_sent = (state_reg == ST_SENT) && status_sent_reg;
   wire abort_push = (state_reg == ST_ABORT) && !stat_full;
   wire record_done = status_sent || abort_push;
 
@@ -233,23 +241,9 @@ module tsr_output (
     end
   end
 
-  // Output register
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tvalid_reg <= 1'b0;
-      tlast_reg  <= 1'b0;
-    end else if (emit) begin
-      tvalid_reg <= 1'b1;
-      tlast_reg  <= 1'b0;
-    end else if (status_load) begin
-      tvalid_reg <= 1'b1;
-      tlast_reg  <= 1'b1;
-    end else if (m_axis_tready) begin
-      tvalid_reg <= 1'b0;
-    end
-  end
-
+  // Output register slice. A beat enters the output register when it is free and the
+  // skid entry when it is not, and slot_free depends only on the skid entry, so a beat
+  // can follow in every cycle while m_axis_tready is high.
   reg [BEAT_W-1:0] status_beat;
 
   always @(*) begin
@@ -259,11 +253,37 @@ module tsr_output (
     status_beat[`TSR_BEAT_K] = k_reg;
   end
 
+  wire push = emit || status_load;
+  wire [BEAT_W-1:0] push_data = emit ? acc_reg[BEAT_W-1:0] : status_beat;
+  wire out_free = !tvalid_reg || m_axis_tready;
+
   always @(posedge clk) begin
-    if (emit) begin
-      tdata_reg <= acc_reg[BEAT_W-1:0];
-    end else if (status_load) begin
-      tdata_reg <= status_beat;
+    if (!rst_n) begin
+      tvalid_reg <= 1'b0;
+      tlast_reg <= 1'b0;
+      skid_valid_reg <= 1'b0;
+      status_sent_reg <= 1'b0;
+    end else begin
+      if (out_free) begin
+        tvalid_reg <= skid_valid_reg || push;
+        skid_valid_reg <= 1'b0;
+      end else if (push) begin
+        skid_valid_reg <= 1'b1;
+      end
+      if (out_free && (skid_valid_reg || push)) begin
+        tlast_reg <= skid_valid_reg ? skid_last_reg : !emit;
+      end
+      status_sent_reg <= tvalid_reg && tlast_reg && m_axis_tready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (out_free && (skid_valid_reg || push)) begin
+      tdata_reg <= skid_valid_reg ? skid_data_reg : push_data;
+    end
+    if (!out_free && push) begin
+      skid_data_reg <= push_data;
+      skid_last_reg <= !emit;
     end
   end
 

@@ -38,6 +38,7 @@ module tsr_cover #(
     input logic [1:0] input_state,
     input logic len_err_event,
     input logic [2:0] output_state,
+    input logic output_skid_valid,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
 
@@ -91,6 +92,10 @@ module tsr_cover #(
     if (!rst_n || !(m_axis_tvalid && !m_axis_tready)) stall_cycles <= 0;
     else if (stall_cycles <= STALL_LONG) stall_cycles <= stall_cycles + 1;
   end
+
+  // A beat left the output register while the skid entry held the next one
+  logic skid_sent;
+  always_ff @(posedge clk) skid_sent <= rst_n && output_skid_valid && m_axis_tvalid && m_axis_tready;
 
   // W before saturation in engine 0, one bit at a time
   logic [5:0] w_high;
@@ -163,6 +168,8 @@ module tsr_cover #(
   load_decode_output_overlap: cover property (@(posedge clk)
       live && input_state != INPUT_IDLE && sched_state != SCHED_IDLE && output_state != OUTPUT_IDLE);
   output_stall_long: cover property (@(posedge clk) live && stall_cycles > STALL_LONG);
+  output_slice_full: cover property (@(posedge clk) live && output_skid_valid && !m_axis_tready);
+  output_slice_drains: cover property (@(posedge clk) live && skid_sent && m_axis_tvalid && m_axis_tready);
 
   // Reset
   reset_while_loading: cover property (@(posedge clk) in_reset && input_state != INPUT_IDLE);
@@ -198,6 +205,7 @@ bind tsr_top tsr_cover #(.ENGINES(ENGINES)) u_cover (
     .input_state(u_input.state_reg),
     .len_err_event(len_err_event),
     .output_state(u_output.state_reg),
+    .output_skid_valid(u_output.skid_valid_reg),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .eng_done(eng_done),

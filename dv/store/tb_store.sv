@@ -475,6 +475,8 @@ module tb_store;
   int stat_hold_max = 12;
   bit stat_hold_fixed = 1'b0;
   int ready_pct = 100;
+  bit status_beat_before = 1'b0;
+  bit aborted_record = 1'b0;
 
   always @(posedge clk) begin
     if (rst_n && m_tvalid && m_tready) begin
@@ -487,9 +489,12 @@ module tb_store;
           fail($sformatf("output beat %h expected %h", m_tdata, beat.data));
         end
         if (m_tlast !== beat.last || m_tuser !== beat.last) fail("output tlast or tuser wrong");
-        if (stat_push !== beat.last) fail("status push not with the status beat");
       end
     end
+    // A status word is pushed in the cycle after its beat, or alone for an aborted record
+    if (rst_n && (status_beat_before ? !stat_push : stat_push && !aborted_record))
+      fail("status push not in the cycle after the status beat");
+    status_beat_before <= rst_n && m_tvalid && m_tready && m_tlast;
     if (rst_n && stat_push) begin
       if (exp_status.size() == 0) begin
         fail("unexpected status push");
@@ -579,6 +584,7 @@ module tb_store;
     exp_status.push_back(status_of(value));
     start = releases;
     @(negedge clk);
+    aborted_record = aborted;
     rec[half*REC_W+:REC_W] = value;
     rec_valid[half] = 1'b1;
     cycles = 0;

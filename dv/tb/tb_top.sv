@@ -41,6 +41,8 @@ module tb_top;
   int unsigned        source_stall = 0;
   int unsigned        source_gap = 0;
   int unsigned        source_gap_max = 1;
+  int unsigned        sink_mode = 0;
+  int unsigned        sink_hold = 100;
   int unsigned        sink_stall = 0;
   int unsigned        sink_long = 0;
   int unsigned        sink_long_min = 1000;
@@ -78,6 +80,8 @@ module tb_top;
         "source_stall": source_stall = number;
         "source_gap": source_gap = number;
         "source_gap_max": source_gap_max = number;
+        "sink_mode": sink_mode = number;
+        "sink_hold": sink_hold = number;
         "sink_stall": sink_stall = number;
         "sink_long": sink_long = number;
         "sink_long_min": sink_long_min = number;
@@ -162,10 +166,12 @@ module tb_top;
       .rst_n(rst_n),
       .start(start),
       .seed(seed),
+      .mode(sink_mode),
       .stall_per_mille(sink_stall),
       .long_count(sink_long),
       .long_min(sink_long_min),
       .long_max(sink_long_max),
+      .frame_hold(sink_hold),
       .start_cycle(sink_start),
       .s_tdata(out_tdata),
       .s_tvalid(out_tvalid),
@@ -331,6 +337,7 @@ module tb_top;
   int close_edge = -1;
   int fill_cycles = 0;
   int unsigned gap_offers = 0;
+  bit status_beat_before = 1'b0;
   bit no_job_before = 1'b0;
   int busy_before = 0;
   int unsigned stall_count[StallReasons];
@@ -501,6 +508,7 @@ module tb_top;
       if (tracker_rst_seen) enter_phase(tracker_phase + 1);
       tracker_rst_seen = 1'b0;
       if (in_tvalid) stall_count[StallReset]++;
+      status_beat_before = 1'b0;
       no_job_before = 1'b1;
       busy_before = 0;
       decoding_seen = 1'b0;
@@ -594,7 +602,8 @@ module tb_top;
       // Status queue as the ports see it
       push = u_dut.u_status_fifo.push;
       read_status = apb_xfer && !apb_pwrite && apb_paddr[11:2] == 10'h00C;
-      if (status_beat && !push) fail("a status beat transferred without queueing its status word");
+      if (status_beat_before && !push) fail("a status word was not queued in the cycle after its status beat");
+      status_beat_before = status_beat;
       if (status_beat && status_level >= StatusDepth)
         fail("a status beat transferred while the status queue was full");
       if (out_tvalid && out_tready) tb_pkg::out_beats++;
@@ -608,6 +617,13 @@ module tb_top;
   task automatic check_aborts_done();
     if (abort_index < case_aborts.size() && case_aborts[abort_index].phase == tracker_phase)
       fail($sformatf("%0d expected aborts never resolved", case_aborts.size() - abort_index));
+  endtask
+
+  task automatic report_page_buffer();
+    if (sink_mode != 2) return;
+    $display("page buffer held %0d frames for %0d cycles, shortest run of beats one a cycle after a hold %0d",
+             u_page_buffer.runs_checked, sink_hold, u_page_buffer.shortest_run);
+    if (frames_out > 0 && u_page_buffer.runs_checked == 0) fail("no run of beats after a hold was checked");
   endtask
 
   task automatic report_stalls();
@@ -624,7 +640,9 @@ module tb_top;
 `ifdef TSR_GATE
     $display("checked %0d output beats and %0d status words, at cycle %0d", u_scoreboard.beats_checked, statuses_read,
              tb_pkg::cycle);
+    report_page_buffer();
 `else
+    report_page_buffer();
     check_aborts_done();
     report_stalls();
     $display("checked %0d output beats, %0d status words, %0d decodes with %0d extrinsic writes, at cycle %0d",

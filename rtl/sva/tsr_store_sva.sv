@@ -528,7 +528,9 @@ module tsr_output_sva (
     input [2:0] rd_p1_syms_reg,
     input [2:0] rd_p2_syms_reg,
     input [7:0] acc_cnt_reg,
-    input [7:0] res_reg
+    input [7:0] res_reg,
+    input push,
+    input skid_valid_reg
 );
 
   wire [7:0] p1_bits = rd_p1_valid_reg ? 8'(rd_p1_syms_reg) * 8'd6 : 8'd0;
@@ -546,6 +548,25 @@ module tsr_output_sva (
   ) && $stable(
       m_axis_tuser
   ));
+
+  // Register slice: the skid entry fills only behind a stalled beat and empties first
+  a_skid_behind_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> m_axis_tvalid);
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !skid_valid_reg);
+
+  a_skid_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !skid_valid_reg && !(m_axis_tvalid && !m_axis_tready && push) |=> !skid_valid_reg);
+
+  a_beat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && (skid_valid_reg || push) |=> m_axis_tvalid);
+
+  a_status_push_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && m_axis_tlast |=> stat_push);
 
   a_reads_with_record :
   assert property (@(posedge clk) disable iff (!rst_n) out_rd_en |-> rec_valid[out_rd_half]);
@@ -739,7 +760,9 @@ bind tsr_output tsr_output_sva u_output_sva (
     .rd_p1_syms_reg(rd_p1_syms_reg),
     .rd_p2_syms_reg(rd_p2_syms_reg),
     .acc_cnt_reg(acc_cnt_reg),
-    .res_reg(res_reg)
+    .res_reg(res_reg),
+    .push(push),
+    .skid_valid_reg(skid_valid_reg)
 );
 
 bind tsr_ram_1r1w tsr_ram_1r1w_sva #(
