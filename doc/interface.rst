@@ -52,7 +52,7 @@ The first beat of a frame has s_axis_tuser high and the last has s_axis_tlast hi
 
 Frames pair with jobs in submission order, and an aborted job still takes its frame. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded whatever their tlast, and a beat with s_axis_tuser opens the job's frame. Inside an open frame s_axis_tuser is ignored.
 
-The input has two sample buffers. A frame holds one from its tlast until its decode ends, or, if its job was aborted before the decode started, until the job leaves the queue. Between frames the input holds s_axis_tready low while both buffers are held.
+The input has two sample buffers. A frame holds one from its tlast until its decode ends. If its job is aborted after the frame opened and before the decode started, the frame holds its buffer until the job leaves the queue. A job whose abort was resolved before the cycle in which its frame's first beat transfers has its frame consumed without a buffer. Between frames the input holds s_axis_tready low while both buffers are held, unless the waiting job has been aborted.
 
 =================  ==================================================================
 event              outcome
@@ -62,7 +62,7 @@ tlast late         the beats after the last one are accepted and dropped up to t
 no tlast at all    the frame stays open and the input keeps dropping beats until one carries tlast
 =================  ==================================================================
 
-After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. The input stalls only for the reasons above. It never stalls in the middle of a frame, and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, and one cycle after a sample buffer is freed.
+After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. The input stalls only for the reasons above. It never stalls in the middle of a frame, and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, one cycle after a sample buffer is freed, and in the second cycle after the abort of the waiting job is resolved.
 
 Output stream
 -------------
