@@ -14,6 +14,5 @@ port drive and load                 the constraint files set no driving cell or 
 formatting                          the RTL is formatted with Verible, but no CI target checks it
 second DRC check                    make pnr passes a block on the router's own DRC report. OpenROAD's detailed-route DRC check, run once by hand on the final layouts, reported 166 violations on the frame store and 31 on tsr_alg_lane, single nets spread over the die, which were not investigated
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
-buffer of a dropped frame           the interface lets a frame dropped for an aborted job hold a sample buffer until the job leaves the queue, and the testbench's input-stall check allows that, while the design holds none. A design that held the buffer too long within that rule would pass
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 ==================================  ==============================================================

@@ -328,6 +328,7 @@ module tb_top;
   bit started[MaxJobs];
   bit ended[MaxJobs];
   bit marked[MaxJobs];
+  bit dropped[MaxJobs];
   int resolve_edge = -1;
   bit decoding_seen = 1'b0;
   bit tracker_rst_seen = 1'b0;
@@ -339,7 +340,7 @@ module tb_top;
   int unsigned gap_offers = 0;
   bit status_beat_before = 1'b0;
   bit no_job_before = 1'b0;
-  int busy_before = 0;
+  bit full_before = 1'b0;
   int unsigned stall_count[StallReasons];
 
   function automatic string state_name(int state);
@@ -390,6 +391,7 @@ module tb_top;
       started[k] = 1'b0;
       ended[k] = 1'b0;
       marked[k] = 1'b0;
+      dropped[k] = 1'b0;
     end
     tb_pkg::out_beats = 0;
     tb_pkg::status_pushes = 0;
@@ -405,28 +407,38 @@ module tb_top;
     return (n * n + 1) / 2;
   endfunction
 
+  // Sample buffers held: a frame's from its tlast until its decode ends, or
+  // until its job leaves the queue if the job was aborted before the decode.
+  // The frame of a job aborted before it opened holds none.
+  function automatic int buffers_held();
+    int busy;
+    busy = 0;
+    for (int k = 0; k < closed; k++) if (!dropped[k] && !(ended[k] || (!started[k] && popped > k))) busy++;
+    return busy;
+  endfunction
+
   // Each stall outside a frame must have one of the causes the interface
-  // chapter lists. A sample buffer counts as busy from its frame's tlast
-  // until the decode ends, or until the pop of an aborted job that never
-  // started, whichever is later. s_axis_tready comes from a register and
-  // follows its causes one cycle later, so a stall that only the state of
-  // the cycle before explains is allowed and counted apart as late. The zero
-  // fill after an early tlast is followed by the idle cycle of every frame.
+  // chapter lists, and both buffers held stop only a job that is not aborted.
+  // s_axis_tready comes from a register and follows its causes one cycle
+  // later, so a stall that only the state of the cycle before explains is
+  // allowed and counted apart as late. The zero fill after an early tlast is
+  // followed by the idle cycle of every frame.
   function automatic void check_stall(int edge_cycle, bit stalled);
     int busy;
     int since;
     bit no_job;
+    bit full;
 
-    busy = 0;
-    for (int k = 0; k < closed; k++) if (!(ended[k] || (!started[k] && popped > k))) busy++;
+    busy = buffers_held();
     no_job = opened >= submitted;
-    since  = edge_cycle - close_edge;
+    full = !no_job && busy >= SampleBuffers && !marked[opened];
+    since = edge_cycle - close_edge;
     if (stalled) begin
       if (no_job) stall_count[StallNoJob]++;
-      else if (busy >= SampleBuffers) stall_count[StallBuffers]++;
+      else if (full) stall_count[StallBuffers]++;
       else if (close_edge >= 0 && fill_cycles > 0 && since <= fill_cycles + IdleAfterFrame) stall_count[StallZeroFill]++;
       else if (close_edge >= 0 && fill_cycles == 0 && since <= IdleAfterFrame) stall_count[StallIdle]++;
-      else if (no_job_before || busy_before >= SampleBuffers) stall_count[StallLate]++;
+      else if (no_job_before || full_before) stall_count[StallLate]++;
       else
         fail($sformatf(
              "input stalled between frames with job %0d waiting, %0d sample buffers busy, %0d cycles after the last tlast (zero fill %0d)",
@@ -437,7 +449,7 @@ module tb_top;
              ));
     end
     no_job_before = no_job;
-    busy_before = busy;
+    full_before = full;
   endfunction
 
   function automatic void resolve_abort(int edge_cycle);
@@ -510,7 +522,7 @@ module tb_top;
       if (in_tvalid) stall_count[StallReset]++;
       status_beat_before = 1'b0;
       no_job_before = 1'b1;
-      busy_before = 0;
+      full_before = 1'b0;
       decoding_seen = 1'b0;
     end else begin
       tracker_rst_seen = 1'b1;
@@ -570,8 +582,11 @@ module tb_top;
       if (in_tvalid && in_tready) begin
         if (!in_frame) begin
           if (opened >= submitted) fail("input took a beat while no job waited for a frame");
+          else if (buffers_held() >= SampleBuffers && !marked[opened])
+            fail($sformatf("input took a beat for job %0d with both sample buffers held", global_job(opened)));
           else if (in_tuser) begin
             tb_pkg::note($sformatf("frame of job %0d opens", global_job(opened)));
+            dropped[opened] = marked[opened];
             opened++;
             in_frame = 1'b1;
             frame_beats_seen = 0;
@@ -579,7 +594,7 @@ module tb_top;
         end
         if (in_frame) frame_beats_seen++;
         if (in_frame && in_tlast) begin
-          fill_cycles = full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
+          fill_cycles = !dropped[closed] && full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
           close_edge = edge_cycle;
           closed++;
           in_frame = 1'b0;
