@@ -50,19 +50,22 @@ A frame is the n x n x 6 channel samples of one page, in row-major bit order. Sa
 
 The first beat of a frame has s_axis_tuser high and the last has s_axis_tlast high.
 
-Frames pair with jobs in submission order, and an aborted job still takes its frame. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded whatever their tlast, and a beat with s_axis_tuser opens the job's frame. Inside an open frame s_axis_tuser is ignored.
+Frames pair with jobs in submission order, and an aborted job still takes its frame. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded whatever their tlast, and a beat with s_axis_tuser opens the job's frame in the cycle it transfers. Once a frame is open, a beat with s_axis_tuser always starts the next frame: it closes the open frame as if that frame's tlast had come just before it, and the input holds the beat and opens the next job's frame with it (see below). This keeps every later frame with its own job when a frame loses its tlast.
 
-The input has two sample buffers. A frame holds one from its tlast until its decode ends. If its job is aborted after the frame opened and before the decode started, the frame holds its buffer until the job leaves the queue. A job whose abort was resolved before the cycle in which its frame's first beat transfers has its frame consumed without a buffer. Between frames the input holds s_axis_tready low while both buffers are held, unless the waiting job has been aborted.
+The input has two sample buffers. A frame holds one from its tlast until its decode ends. If its job is aborted after the frame opened and before the decode started, the frame holds its buffer until the job leaves the queue. A job whose abort was resolved before the cycle in which its frame opens has its frame consumed without a buffer. Between frames the input holds s_axis_tready low while both buffers are held, unless the waiting job has been aborted.
 
 =================  ==================================================================
 event              outcome
 =================  ==================================================================
 tlast early        the missing samples read as zero, the frame decodes, status flags a length error
 tlast late         the beats after the last one are accepted and dropped up to tlast, status flags a length error
-no tlast at all    the frame stays open and the input keeps dropping beats until one carries tlast
+tuser inside       the open frame ends before the tuser beat as after an early tlast (missing samples zero, length error), and the tuser beat opens the next frame
+no tlast at all    the frame stays open, and once it is full the input drops beats without tuser until one carries tlast
 =================  ==================================================================
 
-After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. The input stalls only for the reasons above. It never stalls in the middle of a frame, and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, one cycle after a sample buffer is freed, and in the second cycle after the abort of the waiting job is resolved.
+After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. A frame that is full and waits for its tlast, or whose job was aborted, needs no fill. The input stalls only for the reasons above. It never stalls in the middle of a frame, except after a held beat (below), and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, one cycle after a sample buffer is freed, and in the second cycle after the abort of the waiting job is resolved.
+
+A beat with s_axis_tuser that closes a frame is held inside the input, and s_axis_tready stays low from that beat on. The input takes the held beat as the first beat of the next frame in the cycle in which s_axis_tready would have risen for a beat offered at the port: two cycles after the last fill cycle of the closed frame, or two cycles after the tuser beat if the closed frame needs no fill, and later while no job waits or both buffers are held for a job that is not aborted. The next frame opens in that cycle, and s_axis_tready rises in the cycle after it unless the held beat also carries s_axis_tlast. For example, if job J1's frame at n = 32 loses its tlast and the first beat of J2's frame follows its 512th beat at once, J1's frame is full and needs no fill. With J2 already waiting, the input takes J2's first beat two cycles after it transferred and is ready for J2's second beat in the cycle after that. A reset discards a held beat.
 
 Output stream
 -------------
@@ -205,5 +208,6 @@ IRQ_ST write and a cause set in one cycle         the cause stays set
 ABORT resolution and a decode start or end        the start or end takes effect first, as in "Abort"
 ABORT resolution and a dispatch of a group        the order is free, and HI_USED counts that half-iteration only if all of its groups were dispatched
 a tlast beat while no frame is open               discarded like any other beat before tuser
+a beat with tuser and tlast inside a frame        it closes the open frame and is then a one-beat frame of its own, which ends as after an early tlast
 reset and any transfer                            reset wins and nothing transfers while rst_n is low, and an APB access waiting at the end of reset is taken in the first cycle after it
 ================================================  ==========================================================================
