@@ -60,9 +60,14 @@ A case is a JSON object:
 
 A frame is {"ebn0": dB, "seed": N, "fading": bool}, {"zero": true} or
 {"codeword": true}, with optional "tlast" (beats early when negative, late
-when positive), "junk" (beats without tuser ahead of it), "start_cycle" and
-"garbage" (false leaves the ignored input bits at zero) and "hold"
-("first" or "last": that beat waits for a calibrate, release or timed abort).
+when positive), "no_tlast" (true: the last beat goes without tlast, so the
+next frame's tuser beat closes it), "tuser_at" (index of a beat inside the
+frame that also carries tuser and so starts a frame of its own), "junk"
+(beats without tuser ahead of it), "start_cycle" and "garbage" (false leaves
+the ignored input bits at zero) and "hold" ("first" or "last": that beat waits
+for a calibrate, release or timed abort). {"sent": false} sends no frame for
+the job, which then takes whatever frame the input finds next, as when an
+earlier frame was split by a tuser beat.
 """
 
 import argparse
@@ -79,7 +84,7 @@ sys.path = [path for path in sys.path if os.path.abspath(path or ".") != HERE]
 sys.path.insert(0, os.path.join(HERE, "model"))
 
 import tsr_channel  # noqa: E402
-from tsr_model import Mode, decode_frame, pack_input, pack_output, status_word, unpack_input  # noqa: E402
+from tsr_model import Mode, decode_frame, pack_input, pack_output, split_frames, status_word, unpack_input  # noqa: E402
 
 REGISTERS = {
     "MODE": 0x004,
@@ -268,28 +273,17 @@ def frame_beats(case, index, job, mode, rng):
     elif tlast > 0:
         beats = beats + [(0, 0, int(rng.integers(0, 1 << 63))) for _ in range(tlast)]
     beats = [(user, 0, data) for user, _, data in beats]
-    beats[-1] = (beats[-1][0], 1, beats[-1][2])
+    if not spec.get("no_tlast"):
+        beats[-1] = (beats[-1][0], 1, beats[-1][2])
+    if "tuser_at" in spec:
+        at = spec["tuser_at"]
+        # A tuser beat that also carries tlast is a frame of one beat, which the
+        # testbench's job tracker does not follow
+        if not 0 < at < len(beats) - 1:
+            raise ValueError("tuser_at must name a beat inside the frame, before its last")
+        beats[at] = (1, beats[at][1], beats[at][2])
     junk = [(0, int(rng.integers(0, 2)), int(rng.integers(0, 1 << 63))) for _ in range(spec.get("junk", 0))]
     return junk + beats
-
-
-def pair_frames(stream, jobs):
-    """Split one phase's beat stream into the frames its jobs receive."""
-    frames = []
-    position = 0
-    for _ in jobs:
-        while position < len(stream) and not stream[position][0]:
-            position += 1
-        if position >= len(stream):
-            raise ValueError("a job has no frame in the input stream")
-        beats = []
-        while position < len(stream):
-            beats.append(stream[position])
-            position += 1
-            if beats[-1][1]:
-                break
-        frames.append(beats)
-    return frames
 
 
 def write_w_dump(path, result, n):
@@ -350,13 +344,17 @@ def generate(case_path, out_dir):
         members = [index for index, job in enumerate(jobs) if job.get("phase", 0) == phase]
         stream = []
         for index in members:
-            beats = frame_beats(case, index, jobs[index], modes[index], rng)
-            beat_base[index] = sent + len(stream)
             frame = jobs[index].get("frame", {})
+            beat_base[index] = sent + len(stream)
+            if not frame.get("sent", True):
+                continue
+            beats = frame_beats(case, index, jobs[index], modes[index], rng)
             records.append((phase, frame.get("start_cycle", 0), index, HOLDS[frame.get("hold")], beats))
             stream += beats
         sent += len(stream)
-        for index, beats in zip(members, pair_frames(stream, members)):
+        # The input's own framing pairs beats with jobs, so a lost tlast or a
+        # stray tuser shows in every later frame of the phase
+        for index, beats in zip(members, split_frames(stream, len(members))):
             received[index] = beats
 
     # Aborts the case expects, checked by the testbench's job tracker, which

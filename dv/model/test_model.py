@@ -445,6 +445,49 @@ def test_input_pack_round_trip(n):
     assert error
 
 
+def test_split_frames_tuser_closes():
+    n = 32
+    beats = model.pack_input(np.ones((n, n, BITS), dtype=np.int64), n)
+    frame = len(beats)
+    junk = [(0, 1, 7), (0, 0, 8)]
+
+    # Junk before a frame is dropped, and frames end at tlast
+    frames = model.split_frames(junk + beats + junk + beats, 2)
+    assert frames == [beats, beats]
+
+    # A frame that lost its tlast ends at the next tuser beat, and the later frames keep their jobs
+    lost = [(u, 0, d) for u, _, d in beats]
+    frames = model.split_frames(lost + beats + beats, 3)
+    assert [len(f) for f in frames] == [frame, frame, frame]
+    assert frames[0] == lost and frames[1] == beats
+    samples, error = model.unpack_input(frames[0], n)
+    assert error and samples.all()
+
+    # A tuser beat inside a frame cuts it short and opens the next one, so one frame more
+    stray = list(beats)
+    stray[100] = (1, 0, stray[100][2])
+    frames = model.split_frames(stray + beats, 3)
+    assert [len(f) for f in frames] == [100, frame - 100, frame]
+    samples, error = model.unpack_input(frames[0], n)
+    assert error
+    assert samples.reshape(-1)[:1200].all() and not samples.reshape(-1)[1200:].any()
+
+    # A tuser beat with tlast inside a frame is a frame of one beat
+    frames = model.split_frames(beats[:10] + [(1, 1, 5)] + beats, 3)
+    assert [len(f) for f in frames] == [10, 1, frame]
+
+    # Late beats are dropped with their frame up to tlast
+    late = [(u, 0, d) for u, _, d in beats] + [(0, 0, 9), (0, 1, 9)]
+    assert model.split_frames(late + beats, 2) == [late, beats]
+
+    with pytest.raises(ValueError):
+        model.split_frames(beats, 2)
+    with pytest.raises(ValueError):
+        model.split_frames(beats + lost, 2)
+    with pytest.raises(ValueError):
+        model.split_frames(beats + junk, 1)
+
+
 def test_output_pack_and_status():
     rng = np.random.default_rng(50)
     n, r = 37, 7

@@ -563,12 +563,42 @@ def pack_input(samples, n):
     return beats
 
 
+def split_frames(stream, count):
+    """The beats of each of count frames, in order, as the input takes them from one stream.
+
+    Before a frame opens, beats without tuser are discarded whatever their tlast. A
+    frame opens with a beat that has tuser and runs up to a beat with tlast, which it
+    includes, or up to the next beat with tuser, which it leaves for the next frame.
+    Raises ValueError when the stream holds fewer frames, or when beats are left that
+    no job would take, because the input would wait for them forever.
+    """
+    frames = []
+    position = 0
+    for _ in range(count):
+        while position < len(stream) and not stream[position][0]:
+            position += 1
+        if position >= len(stream):
+            raise ValueError("the stream holds fewer frames than jobs")
+        beats = [stream[position]]
+        position += 1
+        while not beats[-1][1] and position < len(stream) and not stream[position][0]:
+            beats.append(stream[position])
+            position += 1
+        if not beats[-1][1] and position >= len(stream):
+            raise ValueError("the last frame never closes")
+        frames.append(beats)
+    if position < len(stream):
+        raise ValueError("beats are left after the last frame")
+    return frames
+
+
 def unpack_input(beats, n):
     """(samples n x n x 6, length_error) from the beats of one frame.
 
     An early tlast leaves the rest of the frame at zero. Beats past the
     expected count are dropped up to tlast. Either case flags a length error,
-    as does a beat list that ends without tlast.
+    as does a beat list that ends without tlast, which is a frame closed by the
+    next frame's tuser beat.
     """
     count = input_beats(n)
     flat = np.zeros(count * SAMPLES_PER_BEAT, dtype=np.int64)
