@@ -371,9 +371,11 @@ With no target the request has no effect. A marked active frame stops dispatchin
 Input
 -----
 
-tsr_input has four states: IDLE (between frames), LOAD (beats written two symbols each), FILL (zero-fill after an early tlast) and SKIP (beats dropped up to a late tlast). s_axis_tready comes from a register and is gated by rst_n. In IDLE it is set when a job waits at the load side of the queue and either the fill half is free or the job is marked. Beats without tuser are then accepted and dropped, and a beat with tuser opens the frame. The geometry (n and the fill half) follows the waiting job until the frame opens.
+tsr_input has four states: IDLE (between frames), LOAD (beats written two symbols each), FILL (zero-fill after an early tlast) and SKIP (beats dropped up to a late tlast, or up to the next tuser beat). s_axis_tready comes from a register and is gated by rst_n. In IDLE it is set when a job waits at the load side of the queue and either the fill half is free or the job is marked. Beats without tuser are then accepted and dropped, and a beat with tuser opens the frame. The geometry (n and the fill half) follows the waiting job until the frame opens.
 
 An accepted beat requests the writes of its two symbols, and a frame takes ceil(n^2 / 2) cycles without detector stalls. For odd n the second symbol of the last beat is not written. A marked job's frame is accepted without writes (load_dropped). An early tlast drops tready and requests zeros two symbols a cycle up to the last symbol. A full frame without tlast moves to SKIP. load_done pulses with the last request, with the length error and the half, and the next frame can open after one idle cycle. len_err_event sets the interrupt cause.
+
+A beat with tuser in LOAD or SKIP closes the frame as an early tlast would (design-review finding DR-10). The beat writes nothing there. It goes into a holding register (held_reg, with the pair and its tlast), and tready drops. From LOAD the frame moves to FILL for the rest of its symbols, while a full frame in SKIP, or a dropped one, ends at once. Back in IDLE the input computes the same condition that would raise tready, but with a beat held it sets take_reg instead. In the next cycle the held beat opens the frame exactly as a port beat with tuser would, and tready rises one cycle later. take_reg comes from a register, like tready, so the held beat sees the geometry of the waiting job that the previous cycle loaded.
 
 The requests pass through one register stage (enables, half, banks, addresses and data) before they reach the banks, so no input port has a combinational path to a RAM pin. The last write of a frame therefore lands one cycle after load_done. A frame that starts decoding at once is first read by the stream three cycles after load_done, so the stage costs no cycle at the ports.
 
@@ -451,7 +453,7 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
    * - tsr_job_queue, tsr_status_fifo
      - no push when full, no pop when empty, count and level consistent with push and pop, load_done only with a job at the load side, the loaded and marked entries each a run from the head
    * - tsr_input
-     - tready low in reset, the source holds a beat until it transfers, tready between frames only with a job that can take the frame, the two writes of a beat in different banks (DR-5), load_done a pulse
+     - tready low in reset, the source holds a beat until it transfers, tready between frames only with a job that can take the frame, the two writes of a beat in different banks (DR-5), load_done a pulse, a beat held exactly after a tuser beat inside a frame, tready low while it is held, the held beat taken only between frames for a job that can take it and never in the cycle after load_done, and its pair written as the first of the next frame (DR-10). The write checks follow the registered writes, one cycle behind the port
    * - tsr_frame_store
      - at most one stream read and one write-back per bank in every cycle, the fill half never the streamed half, write-back and output reads in different decision halves, chip enables only with an access, no extrinsic read in a first half-iteration, dispatch only while the stream is idle, write-back in lockstep
    * - tsr_ram_1r1w

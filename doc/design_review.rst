@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had no part in it and worked concrete cases through it step by step. A second reading of the plan and the requirements added the last two rows. Each row gives the failing case found, its severity, the fix, and the test or run that covers it now.
+The plan of the block was reviewed before design work by reviewers who had no part in it and worked concrete cases through it step by step. A second reading of the plan and the requirements added DR-6 and DR-7, and a review of the finished decoder's stream ports added DR-10. Each row gives the failing case found, its severity, the fix, and the test or run that covers it now.
 
 .. list-table::
    :header-rows: 1
@@ -47,3 +47,8 @@ The plan of the block was reviewed before design work by reviewers who had no pa
      - medium
      - Every accepted job posts exactly one status in submission order. When its turn comes, the scheduler retires a marked job whose frame was dropped or loaded through a frame record with ABORTED set and HI_USED = 0.
      - Top-level cases abort_states (aborts of waiting, loading and loaded jobs) and p3_abort_load, and the scheduler unit testbench.
+   * - DR-10
+     - With jobs J1 and J2 queued, frame P1 loses its tlast. The input, which ignored tuser inside a frame, drops beats up to a tlast and so drops all of P2. P3 then pairs with J2, and every later frame leaves under the previous job's tag, with no error flagged.
+     - medium
+     - A beat with tuser always closes an open frame as if its tlast had come early (length error, zero fill of the rest) and opens the next frame. The input holds the beat while no job can take it. Only beats without tuser are dropped while a frame waits for its tlast ("Interface specification", input stream). The model's framing follows the same rule.
+     - Top-level cases err_tlast_missing (frames without tlast followed at once by the next, one after late beats, and one whose next tuser beat is held until its job is submitted) and err_tuser_mid_frame (tuser beats in the middle of two frames), every later frame checked for tag, mode and status. Input checker and formal proof of the input with the held beat, the model's tests of its framing, and the store unit testbench (a tuser beat closing a loading, a full and a dropped frame, one with tlast, and one held while no job waits).

@@ -11,6 +11,7 @@ gate-level checks                   make gatesim runs the reset test and one top
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
 paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
 port drive and load                 the constraint files set no driving cell or load on the ports, so the port timing assumes ideal drivers and no load
+held one-beat frame                 the top-level job tracker cannot see when the input takes a held tuser beat that also carries tlast, so no top-level case sends one. The input checker, the formal proof of the input and the store unit testbench cover it
 formatting                          the RTL is formatted with Verible, but no CI target checks it
 second DRC check                    make pnr passes a block on the router's own DRC report. OpenROAD's detailed-route DRC check, run once by hand on the final layouts, reported 166 violations on the frame store and 31 on tsr_alg_lane, single nets spread over the die, which were not investigated
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing

@@ -37,8 +37,9 @@ host        registers, job queue, status queue        every register and field, 
                                                       pops and pushes in one cycle, interrupt causes, against a model
                                                       of the interface chapter
 store       input, frame store, output                frame loads for every n mod 4 and several odd n, early and late
-                                                      tlast, dropped frames, skewed bank reads and write-back, output
-                                                      beats and status beat, backpressure
+                                                      tlast, dropped frames, frames closed by a tuser beat (also one
+                                                      with tlast, and one held while no job waits), skewed bank reads
+                                                      and write-back, output beats and status beat, backpressure
 front       front end, buffer, pattern syndromes      syndromes, least reliable bits, bypass flag and lane loads
                                                       against model vectors
 lane        algebraic lane                            locator, validity, corrections and metric against galois, with
@@ -58,7 +59,7 @@ Top-level cases
 
 A case is a JSON file in dv/tests/cases that names the jobs, their modes and frames, the stream stalls and any aborts, resets or extra register accesses. dv/gen_case.py turns it into the host script, the input beats and the expected output, status words and extrinsic dumps, all from the model. The testbench tb_top drives the block through a host model on APB, a detector model on the input stream and a page buffer model on the output. The page buffer stalls at random with rare long stalls, toggles m_axis_tready every cycle, or holds it low for the first cycles of every frame (100 unless the case sets another count). The scoreboard compares every output beat and status word, and a monitor compares every extrinsic write of every engine with the model's value for that half-iteration.
 
-The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows, and that every status word is queued in the cycle after its status beat. It counts the sample buffers held exactly as that chapter does, so the frame of a job aborted before the frame opened holds none, and it fails a run in which the input takes a beat between frames while both buffers are held and the waiting job is not aborted. In the cases out_ready_frame_hold and out_ready_short_hold (a hold of 20 cycles) the page buffer checks that the first four beats after every hold transfer in consecutive cycles, and out_ready_toggle toggles m_axis_tready every cycle.
+The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, frames that lose their tlast or carry a tuser beat inside (err_tlast_missing, err_tuser_mid_frame), aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows, and that every status word is queued in the cycle after its status beat. It counts the sample buffers held exactly as that chapter does, so the frame of a job aborted before the frame opened holds none, and it fails a run in which the input takes a beat between frames while both buffers are held and the waiting job is not aborted. The job tracker follows a frame closed by a tuser beat and the held beat that opens the next frame. The model's framing decides which beats each job receives, so a case whose frames are cut short or merged checks the tag, mode and status of every later frame. The tracker cannot tell when the input takes a held beat that also carries tlast, so no top-level case sends one. In the cases out_ready_frame_hold and out_ready_short_hold (a hold of 20 cycles) the page buffer checks that the first four beats after every hold transfer in consecutive cycles, and out_ready_toggle toggles m_axis_tready every cycle.
 
 In some random cases (host_random_nowait_*) the host submits without reading LEVEL first, so submits meet a full job queue at random times. The host expects a refusal exactly when the job tracker counts four queued jobs before the edge of the transfer, so a job that leaves the queue in that cycle does not make room yet, and it checks SUBMIT_OVF after every burst of attempts. A refused job is offered again until it is taken, so every job still posts one status, and a case that saw no refusal fails.
 
@@ -162,6 +163,8 @@ abort_no_job                              an abort with no job to mark          
 status_fifo_full, status_beat_held        the status queue is full, and a status beat waits for it           p3_status_queue_full, host_status_full
 submit_refused_full, submit_refused_mode  a submit refused for a full queue and for an illegal mode          host_submit_full, p3_registers
 tlast_early, tlast_late                   a frame ends early and late                                        p3_tlast_early_late, err_tlast
+tuser_closes_loading, tuser_closes_full   a tuser beat closes a frame while loading and while full           err_tuser_mid_frame, err_tlast_missing
+held_beat_waits                           a held tuser beat waits while no job waits for a frame             err_tlast_missing
 load_decode_output_overlap                a frame loads while one decodes and one is sent                    p3_back_to_back_dr2
 output_stall_long                         m_axis_tready low for more than 1,000 cycles with a beat waiting   host_status_full, abort_states
 output_slice_full                         a beat waits in the output's skid entry with m_axis_tready low     out_ready_frame_hold, out_ready_toggle

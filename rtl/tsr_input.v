@@ -3,7 +3,8 @@
 // accepted beat writes its two symbols through one register stage into the banks, so a
 // frame can follow the previous one after a single idle cycle. An early tlast zero-fills
 // the rest of the frame two symbols a cycle, a late one drops beats up to tlast, and a
-// marked job's frame is consumed without writes.
+// marked job's frame is consumed without writes. A tuser beat inside a frame closes it
+// like an early tlast and is held until it can open the next frame.
 `include "tsr_defs.vh"
 
 module tsr_input (
@@ -49,6 +50,12 @@ module tsr_input (
   reg [1:0] state_next;
   reg tready_reg;
   reg tready_next;
+  reg take_reg;
+  reg take_next;
+  reg held_reg;
+  reg held_next;
+  reg held_last_reg;
+  reg [2*SYM_W-1:0] held_data_reg;
   reg [IDX_W-1:0] n_last_reg;
   reg half_reg;
   reg drop_reg;
@@ -65,7 +72,13 @@ module tsr_input (
   assign s_axis_tready = tready_reg && rst_n;
 
   wire accept = s_axis_tvalid && s_axis_tready;
-  wire open_frame = (state_reg == ST_IDLE) && accept && s_axis_tuser;
+  wire in_frame = (state_reg == ST_LOAD) || (state_reg == ST_SKIP);
+  wire close_user = in_frame && accept && s_axis_tuser;
+
+  // The beat being taken: from the port, or the held one, which only opens a frame
+  wire [2*SYM_W-1:0] beat_data = held_reg ? held_data_reg : s_axis_tdata[2*SYM_W-1:0];
+  wire beat_last = held_reg ? held_last_reg : s_axis_tlast;
+  wire open_frame = (state_reg == ST_IDLE) && (take_reg || (accept && s_axis_tuser));
 
   // Positions of the pair
   wire [IDX_W-1:0] n_before_last = n_last_reg - ONE;
@@ -82,7 +95,7 @@ module tsr_input (
   wire [IDX_W-1:0] col_after = col_at_last ? ONE : col_before_last ? {IDX_W{1'b0}} : col_reg + TWO;
 
   // Writes
-  wire write_beat = accept && !(open_frame ? job_marked : drop_reg) &&
+  wire write_beat = (accept || take_reg) && !close_user && !(open_frame ? job_marked : drop_reg) &&
       (open_frame || (state_reg == ST_LOAD));
   wire write_fill = (state_reg == ST_FILL);
   wire write_pair = write_beat || write_fill;
@@ -111,7 +124,7 @@ module tsr_input (
       wr_bank_reg[BANK_W+:BANK_W] <= row1[BANK_W-1:0] + col1[BANK_W-1:0];
       wr_addr_reg[0+:ADDR_W] <= {row_reg, col_reg[IDX_W-1:BANK_W]};
       wr_addr_reg[ADDR_W+:ADDR_W] <= {row1, col1[IDX_W-1:BANK_W]};
-      wr_data_reg <= write_fill ? {2 * SYM_W{1'b0}} : s_axis_tdata[2*SYM_W-1:0];
+      wr_data_reg <= write_fill ? {2 * SYM_W{1'b0}} : beat_data;
     end
   end
 
@@ -128,6 +141,8 @@ module tsr_input (
   always @(*) begin
     state_next = state_reg;
     tready_next = tready_reg;
+    take_next = 1'b0;
+    held_next = held_reg;
     drop_next = drop_reg;
     row_next = row_reg;
     col_next = col_reg;
@@ -136,13 +151,16 @@ module tsr_input (
 
     case (state_reg)
       ST_IDLE: begin
-        tready_next = job_valid && (fill_free || job_marked);
+        tready_next = job_valid && (fill_free || job_marked) && !held_reg;
+        take_next   = job_valid && (fill_free || job_marked) && held_reg;
         if (open_frame) begin
           drop_next = job_marked;
           row_next = row_after;
           col_next = col_after;
-          tready_next = !s_axis_tlast;
-          if (!s_axis_tlast) begin
+          tready_next = !beat_last;
+          take_next = 1'b0;
+          held_next = 1'b0;
+          if (!beat_last) begin
             state_next = ST_LOAD;
           end else if (job_marked) begin
             done = 1'b1;
@@ -154,7 +172,7 @@ module tsr_input (
       end
 
       ST_LOAD: begin
-        if (accept) begin
+        if (accept && !s_axis_tuser) begin
           row_next = row_after;
           col_next = col_after;
           tready_next = !s_axis_tlast;
@@ -191,6 +209,18 @@ module tsr_input (
       end
     endcase
 
+    // A tuser beat ends the open frame as an early tlast would, without its own pair
+    if (close_user) begin
+      tready_next = 1'b0;
+      held_next   = 1'b1;
+      if ((state_reg == ST_LOAD) && !drop_reg) begin
+        state_next = ST_FILL;
+      end else begin
+        done = 1'b1;
+        done_len_err = 1'b1;
+      end
+    end
+
     if (done) begin
       state_next = ST_IDLE;
       row_next   = {IDX_W{1'b0}};
@@ -202,6 +232,8 @@ module tsr_input (
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       tready_reg <= 1'b0;
+      take_reg <= 1'b0;
+      held_reg <= 1'b0;
       drop_reg <= 1'b0;
       row_reg <= {IDX_W{1'b0}};
       col_reg <= {IDX_W{1'b0}};
@@ -210,6 +242,8 @@ module tsr_input (
     end else begin
       state_reg <= state_next;
       tready_reg <= tready_next;
+      take_reg <= take_next;
+      held_reg <= held_next;
       drop_reg <= drop_next;
       row_reg <= row_next;
       col_reg <= col_next;
@@ -220,6 +254,13 @@ module tsr_input (
           n_last_reg <= job_n - ONE;
         end
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (close_user) begin
+      held_last_reg <= s_axis_tlast;
+      held_data_reg <= s_axis_tdata[2*SYM_W-1:0];
     end
   end
 

@@ -36,6 +36,9 @@ module tsr_cover #(
 
     // Input and output
     input logic [1:0] input_state,
+    input logic input_user_close,
+    input logic input_held,
+    input logic job_waiting,
     input logic len_err_event,
     input logic [2:0] output_state,
     input logic output_skid_valid,
@@ -165,6 +168,9 @@ module tsr_cover #(
   // Streams
   tlast_early: cover property (@(posedge clk) live && len_err_event && input_state == INPUT_FILL);
   tlast_late: cover property (@(posedge clk) live && len_err_event && input_state == INPUT_SKIP);
+  tuser_closes_loading: cover property (@(posedge clk) live && input_user_close && input_state != INPUT_SKIP);
+  tuser_closes_full: cover property (@(posedge clk) live && input_user_close && input_state == INPUT_SKIP);
+  held_beat_waits: cover property (@(posedge clk) live && input_held && !job_waiting);
   load_decode_output_overlap: cover property (@(posedge clk)
       live && input_state != INPUT_IDLE && sched_state != SCHED_IDLE && output_state != OUTPUT_IDLE);
   output_stall_long: cover property (@(posedge clk) live && stall_cycles > STALL_LONG);
@@ -203,6 +209,9 @@ bind tsr_top tsr_cover #(.ENGINES(ENGINES)) u_cover (
     .stat_push(stat_push),
     .stat_data(stat_data),
     .input_state(u_input.state_reg),
+    .input_user_close(u_input.close_user),
+    .input_held(u_input.held_reg),
+    .job_waiting(load_valid),
     .len_err_event(len_err_event),
     .output_state(u_output.state_reg),
     .output_skid_valid(u_output.skid_valid_reg),

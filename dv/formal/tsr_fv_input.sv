@@ -60,11 +60,12 @@ module tsr_fv_input (
   );
 
   // The job at the load side of the queue stays until its frame is consumed, and it can only
-  // become marked. The fill half moves only after a load.
+  // become marked. The fill half moves, and a free fill half becomes full, only after a load.
   reg job_valid_reg;
   reg [5:0] job_n_reg;
   reg job_marked_reg;
   reg fill_half_reg;
+  reg fill_free_reg;
   reg load_done_reg;
 
   always @(posedge clk) begin
@@ -72,21 +73,25 @@ module tsr_fv_input (
     job_n_reg <= job_n;
     job_marked_reg <= job_marked;
     fill_half_reg <= fill_half;
+    fill_free_reg <= fill_free;
     load_done_reg <= rst_n && load_done;
   end
 
   always @(*) begin
     if (job_valid) assume (job_n >= `TSR_NMIN && job_n <= `TSR_NMAX);
     if (job_valid_reg) assume (job_valid && job_n == job_n_reg && (job_marked || !job_marked_reg));
-    if (rst_n && !load_done_reg) assume (fill_half == fill_half_reg);
+    if (rst_n && !load_done_reg) assume (fill_half == fill_half_reg && (fill_free || !fill_free_reg));
   end
 
-  // Frames as the port delimits them
+  // Frames as the port delimits them. A tuser beat inside a frame ends it and is held until
+  // the input takes it as the first beat of the next frame.
   reg frame_reg;
   reg dropped_reg;
+  reg held_reg;
 
   wire accept = s_axis_tvalid && s_axis_tready;
-  wire opening = !frame_reg && accept && s_axis_tuser;
+  wire user_close = frame_reg && accept && s_axis_tuser;
+  wire opening = (!frame_reg && accept && s_axis_tuser) || dut.take_reg;
   wire in_frame = frame_reg || opening;
   wire dropped = opening ? job_marked : dropped_reg;
 
@@ -94,6 +99,8 @@ module tsr_fv_input (
     if (!rst_n || load_done) frame_reg <= 1'b0;
     else frame_reg <= in_frame;
     if (opening) dropped_reg <= job_marked;
+    if (!rst_n || dut.take_reg) held_reg <= 1'b0;
+    else if (user_close) held_reg <= 1'b1;
   end
 
   // The same frames one cycle later, where their writes reach the banks
@@ -173,6 +180,9 @@ module tsr_fv_input (
       a_dropped_empty : assert (!done_late_reg || !write_dropped || (row_after == 6'd0 && col_after == 6'd0));
       a_done_in_frame : assert (!load_done || in_frame);
       a_done_flag : assert (!load_done || load_dropped == dropped);
+      a_held : assert (dut.held_reg == held_reg);
+      a_held_not_ready : assert (!held_reg || !s_axis_tready);
+      a_take : assert (!dut.take_reg || (held_reg && !frame_reg && job_valid && (fill_free || job_marked)));
     end
   end
 
@@ -182,6 +192,8 @@ module tsr_fv_input (
       c_row_change : cover (smp_wr_en == 2'b11 && row1 != row_reg && n[0]);
       c_fill : cover (dut.state_reg == 2'd2 && dut.write_pair);
       c_dropped : cover (load_done && load_dropped);
+      c_user_fill : cover (user_close && dut.state_reg == 2'd1 && !dut.drop_reg);
+      c_held_write : cover (open_late_reg && smp_wr_en == 2'b11 && frame_reg && !dropped_reg && $past(dut.take_reg));
     end
   end
 
@@ -211,6 +223,8 @@ module tsr_fv_input (
       l_drop_position : assert (!write_frame || !write_dropped || (row_reg == 6'd0 && col_reg == 6'd0));
       l_drop_write : assert (!write_frame || !write_dropped || !dut.wr_en_reg[0]);
       l_drop_inside : assert (!frame_reg || !dropped_reg || dut.row_reg <= dut.n_last_reg + 6'd1);
+      l_held_idle : assert (!held_reg || !frame_reg || dut.state_reg == 2'd2);
+      l_take_held : assert (!dut.take_reg || (held_reg && dut.state_reg == 2'd0 && !done_late_reg));
       l_ready : assert (dut.state_reg != 2'd0 || !dut.tready_reg ||
           (job_valid_reg && dut.n_last_reg == job_n_reg - 6'd1 && job_n_reg >= `TSR_NMIN && job_n_reg <= `TSR_NMAX));
       l_fill : assert (dut.state_reg != 2'd2 || !dut.tready_reg);

@@ -289,7 +289,7 @@ module tb_store;
   // Sends a frame of n x n random symbols with delta beats more or fewer than it needs.
   // The model gets the symbols written into half (zeros past an early tlast).
   task automatic send_frame(input int n, input int delta, input bit marked, input int half,
-                            input bit keep_valid = 1'b0);
+                            input bit keep_valid = 1'b0, input bit with_last = 1'b1);
     logic [29:0] sym[0:63][0:63];
     int beats;
     int total;
@@ -309,7 +309,7 @@ module tb_store;
         q = 2 * t + u;
         if (q < n * n) data[u*30+:30] = sym[q/n][q%n];
       end
-      send_beat(data, t == 0, t == total - 1);
+      send_beat(data, t == 0, with_last && t == total - 1);
     end
     if (!keep_valid) end_stream();
     if (!marked) begin
@@ -732,6 +732,72 @@ module tb_store;
     run_pass(32, half, 1'b0, 1'b1, 4'd0, 1'b0, 0);
     half = 1 - half;
 
+    // A frame that lost its tlast ends at the next frame's tuser beat, zero-filled
+    idle_limit_pct = 5;
+    expected_loads = loads + 2;
+    push_job(35, 1'b0, 1'b1);
+    push_job(32, 1'b0, 1'b0);
+    send_frame(35, -100, 1'b0, half, 1'b0, 1'b0);
+    send_frame(32, 0, 1'b0, 1 - half);
+    wait_loads(expected_loads);
+    run_pass(35, half, 1'b0, 1'b1, 4'd0, 1'b0, 0);
+    run_pass(32, 1 - half, 1'b1, 1'b1, 4'd0, 1'b0, 0);
+
+    // The same after a full frame and two late beats, waiting for its tlast
+    expected_loads = loads + 2;
+    push_job(33, 1'b0, 1'b1);
+    push_job(34, 1'b0, 1'b0);
+    send_frame(33, 2, 1'b0, half, 1'b0, 1'b0);
+    send_frame(34, 0, 1'b0, 1 - half);
+    wait_loads(expected_loads);
+    run_pass(33, half, 1'b1, 1'b1, 4'd0, 1'b0, 0);
+    run_pass(34, 1 - half, 1'b0, 1'b1, 4'd0, 1'b0, 0);
+
+    // A dropped frame closed by a tuser beat needs no fill
+    expected_loads = loads + 2;
+    push_job(40, 1'b1, 1'b1);
+    push_job(32, 1'b0, 1'b0);
+    send_frame(40, -300, 1'b1, half, 1'b0, 1'b0);
+    send_frame(32, 0, 1'b0, half);
+    wait_loads(expected_loads);
+    run_pass(32, half, 1'b1, 1'b1, 4'd0, 1'b0, 0);
+    half = 1 - half;
+
+    // With no job waiting, the tuser beat is held and tready stays low until one comes
+    expected_loads = loads + 1;
+    push_job(36, 1'b0, 1'b1);
+    fork
+      begin
+        send_frame(36, -50, 1'b0, half, 1'b0, 1'b0);
+        send_frame(33, 0, 1'b0, 1 - half);
+      end
+      begin
+        wait_loads(expected_loads);
+        repeat (60) begin
+          @(posedge clk);
+          if (s_tready) fail("tready high while the held beat has no job");
+        end
+        if (!u_input.held_reg) fail("no beat held after a tuser beat closed the frame");
+        @(negedge clk);
+        writes_allowed = 1'b1;
+        push_job(33, 1'b0, 1'b0);
+        expected_loads = loads + 1;
+        wait_loads(expected_loads);
+      end
+    join
+    run_pass(36, half, 1'b0, 1'b1, 4'd0, 1'b0, 0);
+    run_pass(33, 1 - half, 1'b1, 1'b1, 4'd0, 1'b0, 0);
+
+    // A beat with tuser and tlast inside a frame closes it and is a frame of one beat
+    expected_loads = loads + 2;
+    push_job(32, 1'b0, 1'b1);
+    push_job(33, 1'b0, 1'b1);
+    send_frame(32, 10 - 512, 1'b0, half, 1'b0, 1'b0);
+    send_frame(33, 1 - 545, 1'b0, 1 - half);
+    wait_loads(expected_loads);
+    run_pass(32, half, 1'b1, 1'b1, 4'd0, 1'b0, 0);
+    run_pass(33, 1 - half, 1'b0, 1'b1, 4'd0, 1'b0, 0);
+
     // Back to back frames with tvalid held: at most one idle cycle between them
     idle_limit_pct = 0;
     expected_loads = loads + 2;
@@ -794,7 +860,7 @@ module tb_store;
     repeat (10) @(negedge clk);
     $display("%0d R_in checks, %0d frames loaded, %0d length errors, %0d output frames", checks,
              loads, len_err_events, out_frames);
-    if (len_err_events != 3) fail("length error events miscounted");
+    if (len_err_events != 9) fail("length error events miscounted");
     if (errors == 0) begin
       $display("tb_store: 1 passed, 0 failed");
     end else begin

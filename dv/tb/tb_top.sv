@@ -258,8 +258,11 @@ module tb_top;
   );
 `endif
 
-  // Port rules around reset and the input stream
-  logic frame_open = 1'b0;
+  // Port rules around reset and the input stream. A tuser beat inside a frame
+  // closes it and waits in the input, and its frame counts as open once
+  // s_axis_tready rises for the next beat.
+  bit frame_open = 1'b0;
+  bit frame_waiting = 1'b0;
 
   always @(posedge clk) begin
     if (start && !rst_n && por_count > 1) begin
@@ -268,15 +271,23 @@ module tb_top;
             $sformatf(
             "in reset: s_axis_tready %b m_axis_tvalid %b s_apb_pready %b irq %b", in_tready, out_tvalid, apb_pready, irq
             ));
-      frame_open <= 1'b0;
+      frame_open = 1'b0;
+      frame_waiting = 1'b0;
     end else if (rst_n) begin
       if ($isunknown({in_tready, out_tvalid, irq})) fail("s_axis_tready, m_axis_tvalid or irq is X");
       if (apb_pready !== 1'b1) fail("s_apb_pready low outside reset");
       // Once a frame has opened, the input takes every beat up to tlast.
+      if (frame_waiting && in_tready) begin
+        frame_waiting = 1'b0;
+        frame_open = 1'b1;
+      end
       if (frame_open && in_tvalid && !in_tready) fail("input stalled inside a frame");
       if (in_tvalid && in_tready) begin
-        if (in_tlast) frame_open <= 1'b0;
-        else if (in_tuser) frame_open <= 1'b1;
+        if (in_tuser && frame_open) begin
+          frame_open = 1'b0;
+          frame_waiting = !in_tlast;
+        end else if (in_tlast) frame_open = 1'b0;
+        else if (in_tuser) frame_open = 1'b1;
       end
     end
   end
@@ -309,6 +320,7 @@ module tb_top;
     StallBuffers,
     StallZeroFill,
     StallIdle,
+    StallHeld,
     StallLate,
     StallReset,
     StallReasons
@@ -337,10 +349,12 @@ module tb_top;
   int frame_beats_seen = 0;
   int close_edge = -1;
   int fill_cycles = 0;
+  bit held = 1'b0;
   int unsigned gap_offers = 0;
   bit status_beat_before = 1'b0;
   bit no_job_before = 1'b0;
   bit full_before = 1'b0;
+  bit cause_before_last = 1'b0;
   int unsigned stall_count[StallReasons];
 
   function automatic string state_name(int state);
@@ -384,6 +398,7 @@ module tb_top;
     popped = 0;
     current_job = -1;
     in_frame = 1'b0;
+    held = 1'b0;
     close_edge = -1;
     resolve_edge = -1;
     status_level = 0;
@@ -422,7 +437,9 @@ module tb_top;
   // s_axis_tready comes from a register and follows its causes one cycle
   // later, so a stall that only the state of the cycle before explains is
   // allowed and counted apart as late. The zero fill after an early tlast is
-  // followed by the idle cycle of every frame.
+  // followed by the idle cycle of every frame. A held tuser beat is taken when
+  // s_axis_tready would have risen, and s_axis_tready rises a cycle later, so
+  // its stalls may follow their causes by two cycles.
   function automatic void check_stall(int edge_cycle, bit stalled);
     int busy;
     int since;
@@ -438,6 +455,7 @@ module tb_top;
       else if (full) stall_count[StallBuffers]++;
       else if (close_edge >= 0 && fill_cycles > 0 && since <= fill_cycles + IdleAfterFrame) stall_count[StallZeroFill]++;
       else if (close_edge >= 0 && fill_cycles == 0 && since <= IdleAfterFrame) stall_count[StallIdle]++;
+      else if (held && (since <= fill_cycles + IdleAfterFrame + 1 || cause_before_last)) stall_count[StallHeld]++;
       else if (no_job_before || full_before) stall_count[StallLate]++;
       else
         fail($sformatf(
@@ -448,6 +466,7 @@ module tb_top;
              fill_cycles
              ));
     end
+    cause_before_last = no_job_before || full_before;
     no_job_before = no_job;
     full_before = full;
   endfunction
@@ -523,6 +542,7 @@ module tb_top;
       status_beat_before = 1'b0;
       no_job_before = 1'b1;
       full_before = 1'b0;
+      cause_before_last = 1'b1;
       decoding_seen = 1'b0;
     end else begin
       tracker_rst_seen = 1'b1;
@@ -533,6 +553,20 @@ module tb_top;
         else begin
           ended[current_job] = 1'b1;
           tb_pkg::end_cycle[global_job(current_job)] = edge_cycle - 1;
+        end
+      end
+      // A held tuser beat was taken in the cycle before s_axis_tready rose
+      if (held && in_tready) begin
+        held = 1'b0;
+        if (opened >= submitted) fail("the input took a held beat while no job waited for a frame");
+        else if (buffers_held() >= SampleBuffers && !marked[opened])
+          fail($sformatf("the input took a held beat for job %0d with both sample buffers held", global_job(opened)));
+        else begin
+          tb_pkg::note($sformatf("frame of job %0d opens with the held beat", global_job(opened)));
+          dropped[opened] = marked[opened];
+          opened++;
+          in_frame = 1'b1;
+          frame_beats_seen = 1;
         end
       end
       if (resolve_edge >= 0 && edge_cycle > resolve_edge) begin
@@ -578,8 +612,16 @@ module tb_top;
       end
       if (apb_xfer && apb_pwrite && apb_paddr[11:2] == 10'h00B && apb_pwdata[0]) resolve_edge = edge_cycle + 1;
 
-      // Input frames pair with jobs in submission order
-      if (in_tvalid && in_tready) begin
+      // Input frames pair with jobs in submission order. A tuser beat inside a
+      // frame closes it as an early tlast would and waits for the next job.
+      if (in_tvalid && in_tready && in_frame && in_tuser) begin
+        if (in_tlast) fail("a held beat with tlast is beyond what the tracker follows");
+        fill_cycles = !dropped[closed] && full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
+        close_edge = edge_cycle;
+        closed++;
+        in_frame = 1'b0;
+        held = 1'b1;
+      end else if (in_tvalid && in_tready) begin
         if (!in_frame) begin
           if (opened >= submitted) fail("input took a beat while no job waited for a frame");
           else if (buffers_held() >= SampleBuffers && !marked[opened])
@@ -643,9 +685,9 @@ module tb_top;
 
   task automatic report_stalls();
     $display(
-        "input stalls between frames, %0d cycles with a beat offered: no job %0d, sample buffers %0d, zero fill %0d, idle after frame %0d, one cycle late %0d, reset %0d",
+        "input stalls between frames, %0d cycles with a beat offered: no job %0d, sample buffers %0d, zero fill %0d, idle after frame %0d, held beat %0d, one cycle late %0d, reset %0d",
         gap_offers, stall_count[StallNoJob], stall_count[StallBuffers], stall_count[StallZeroFill],
-        stall_count[StallIdle], stall_count[StallLate], stall_count[StallReset]);
+        stall_count[StallIdle], stall_count[StallHeld], stall_count[StallLate], stall_count[StallReset]);
     if (frames_sent > 0 && gap_offers == 0) fail("the stall check saw no beat offered outside a frame");
   endtask
 

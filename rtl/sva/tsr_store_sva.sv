@@ -22,10 +22,14 @@ module tsr_input_sva (
     input smp_wr_half,
     input [3:0] smp_wr_bank,
     input [2*`TSR_ADDR_W-1:0] smp_wr_addr,
-    input [1:0] state_reg
+    input [2*`TSR_SMP_SYM_W-1:0] smp_wr_data,
+    input [1:0] state_reg,
+    input held_reg,
+    input take_reg
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
+  localparam SYM2_W = 2 * `TSR_SMP_SYM_W;
   localparam ADDR_W = `TSR_ADDR_W;
 
   // Stream rules at the input
@@ -58,20 +62,41 @@ module tsr_input_sva (
   a_load_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !load_done);
 
-  // Frames as the port delimits them
+  // Frames as the port delimits them. A tuser beat inside a frame ends it and is held
+  // until the input takes it as the first beat of the next frame.
   logic frame_reg;
   logic dropped_reg;
+  logic model_held_reg;
+  logic [SYM2_W-1:0] model_held_data_reg;
 
-  wire  accept = s_axis_tvalid && s_axis_tready;
-  wire  opening = !frame_reg && accept && s_axis_tuser;
-  wire  in_frame = frame_reg || opening;
-  wire  dropped = opening ? job_marked : dropped_reg;
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire user_close = frame_reg && accept && s_axis_tuser;
+  wire opening = (!frame_reg && accept && s_axis_tuser) || take_reg;
+  wire in_frame = frame_reg || opening;
+  wire dropped = opening ? job_marked : dropped_reg;
 
   always_ff @(posedge clk) begin
     if (!rst_n || load_done) frame_reg <= 1'b0;
     else frame_reg <= in_frame;
     if (opening) dropped_reg <= job_marked;
+    if (!rst_n || take_reg) model_held_reg <= 1'b0;
+    else if (user_close) model_held_reg <= 1'b1;
+    if (user_close) model_held_data_reg <= s_axis_tdata[SYM2_W-1:0];
   end
+
+  a_held_after_tuser :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg == model_held_reg);
+
+  a_held_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg |-> !s_axis_tready);
+
+  a_take_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_reg |-> held_reg && !frame_reg && (state_reg == ST_IDLE) && job_valid && (fill_free || job_marked));
+
+  // The held beat opens the next frame no earlier than a beat at the port could
+  a_take_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !take_reg);
 
   // The writes reach the banks one cycle after their beat, so the frames that
   // the write checks follow are the port's frames one cycle late.
@@ -80,12 +105,22 @@ module tsr_input_sva (
   logic open_marked_late_reg;
   logic [5:0] open_n_late_reg;
 
+  logic open_held_late_reg;
+  logic [SYM2_W-1:0] open_data_late_reg;
+
   always_ff @(posedge clk) begin
     open_late_reg <= rst_n && opening;
     done_late_reg <= rst_n && load_done;
     open_marked_late_reg <= job_marked;
     open_n_late_reg <= job_n;
+    open_held_late_reg <= take_reg;
+    open_data_late_reg <= model_held_data_reg;
   end
+
+  // The first pair of a frame opened by a held beat carries that beat
+  a_held_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_late_reg && open_held_late_reg && smp_wr_en[0] |-> smp_wr_data == open_data_late_reg);
 
   // Next element in order
   logic model_frame_reg;
@@ -623,7 +658,10 @@ bind tsr_input tsr_input_sva u_input_sva (
     .smp_wr_half(smp_wr_half),
     .smp_wr_bank(smp_wr_bank),
     .smp_wr_addr(smp_wr_addr),
-    .state_reg(state_reg)
+    .smp_wr_data(smp_wr_data),
+    .state_reg(state_reg),
+    .held_reg(held_reg),
+    .take_reg(take_reg)
 );
 
 bind tsr_frame_store tsr_frame_store_sva #(
