@@ -127,8 +127,8 @@ file               lines     reason
 =================  ========  ============================================================
 rtl/tsr_gf.vh      30-45     gf_inv is called by no RTL module, so it builds no logic
 rtl/tsr_gf.vh      65-76     gf_exp_mul is called only by the lane checker
-rtl/tsr_input.v    164-165   the default arm returns an unused state encoding to idle
-rtl/tsr_output.v   221-222   the default arm returns an unused state encoding to idle
+rtl/tsr_input.v    207-208   the default arm returns an unused state encoding to idle
+rtl/tsr_output.v   229-230   the default arm returns an unused state encoding to idle
 =================  ========  ============================================================
 
 Cover points
