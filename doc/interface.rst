@@ -63,7 +63,7 @@ tuser inside       the open frame ends before the tuser beat as after an early t
 no tlast at all    the frame stays open, and once it is full the input drops beats without tuser until one carries tlast
 =================  ==================================================================
 
-After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. A frame that is full and waits for its tlast, or whose job was aborted, needs no fill. The input stalls only for the reasons above. It never stalls in the middle of a frame, except after a held beat (below), and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, one cycle after a sample buffer is freed, and in the second cycle after the abort of the waiting job is resolved.
+After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. A frame that is full and waits for its tlast, or one consumed without a buffer, needs no fill. The input stalls only for the reasons above. It never stalls in the middle of a frame, except after a held beat (below), and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, one cycle after a sample buffer is freed, and in the second cycle after the abort of the waiting job is resolved.
 
 A beat with s_axis_tuser that closes a frame is held inside the input, and s_axis_tready stays low from that beat on. The input takes the held beat as the first beat of the next frame in the cycle in which s_axis_tready would have risen for a beat offered at the port: two cycles after the last fill cycle of the closed frame, or two cycles after the tuser beat if the closed frame needs no fill, and later while no job waits or both buffers are held for a job that is not aborted. The next frame opens in that cycle, and s_axis_tready rises in the cycle after it unless the held beat also carries s_axis_tlast. For example, if job J1's frame at n = 32 loses its tlast and the first beat of J2's frame follows its 512th beat at once, J1's frame is full and needs no fill. With J2 already waiting, the input takes J2's first beat two cycles after it transferred and is ready for J2's second beat in the cycle after that. A reset discards a held beat.
 
