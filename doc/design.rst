@@ -74,7 +74,7 @@ A pulse is high for one cycle. Per-engine fields are packed with engine e at [e*
      - the oldest job whose frame is not consumed yet
    * - input to queue, scheduler
      - load_done, load_len_err, load_dropped, load_half
-     - pulse in the cycle of the frame's last write, with its outcome
+     - pulse with the request of the frame's last write, with its outcome
    * - queue to scheduler
      - head_valid, head_loaded, head_marked, head_dropped, head_len_err, head_half, head_tag, head_mode, with pop, mark_oldest and any_unmarked back
      - the oldest job, its pop at decode start or retire, and abort marking
@@ -83,7 +83,7 @@ A pulse is high for one cycle. Per-engine fields are packed with engine e at [e*
      - which sample half the next frame fills, and whether it is free
    * - input to frame store
      - smp_wr_en[1:0], smp_wr_half, smp_wr_bank[3:0], smp_wr_addr[19:0], smp_wr_data[59:0]
-     - the two symbols of a beat, written in the same cycle
+     - the two symbols of a beat, written in the same cycle, one cycle after the beat
    * - scheduler to frame store
      - disp_valid, disp_group[5:0], disp_mask, disp_cols, disp_first, disp_half, disp_n, disp_alpha, with disp_busy back
      - one group dispatch (pulse) and the stream's busy flag
@@ -371,14 +371,20 @@ With no target the request has no effect. A marked active frame stops dispatchin
 Input
 -----
 
-tsr_input has four states: IDLE (between frames), LOAD (beats written two symbols each), FILL (zero-fill after an early tlast) and SKIP (beats dropped up to a late tlast). s_axis_tready comes from a register and is gated by rst_n. In IDLE it is set when a job waits at the load side of the queue and either the fill half is free or the job is marked. Beats without tuser are then accepted and dropped, and a beat with tuser opens the frame. The geometry (n and the fill half) follows the waiting job until the frame opens.
+tsr_input has four states: IDLE (between frames), LOAD (beats written two symbols each), FILL (zero-fill after an early tlast) and SKIP (beats dropped up to a late tlast, or up to the next tuser beat). s_axis_tready comes from a register and is gated by rst_n. In IDLE it is set when a job waits at the load side of the queue and either the fill half is free or the job is marked. Beats without tuser are then accepted and dropped, and a beat with tuser opens the frame. The geometry (n and the fill half) follows the waiting job until the frame opens.
 
-An accepted beat writes its two symbols straight into the banks in the same cycle, and a frame takes ceil(n^2 / 2) cycles without detector stalls. For odd n the second symbol of the last beat is not written. A marked job's frame is accepted without writes (load_dropped). An early tlast drops tready and writes zeros two symbols a cycle up to the last symbol. A full frame without tlast moves to SKIP. load_done pulses in the cycle of the last write, with the length error and the half, and the next frame can open after one idle cycle. len_err_event sets the interrupt cause.
+An accepted beat requests the writes of its two symbols, and a frame takes ceil(n^2 / 2) cycles without detector stalls. For odd n the second symbol of the last beat is not written. A marked job's frame is accepted without writes (load_dropped). An early tlast drops tready and requests zeros two symbols a cycle up to the last symbol. A full frame without tlast moves to SKIP. load_done pulses with the last request, with the length error and the half, and the next frame can open after one idle cycle. len_err_event sets the interrupt cause.
+
+A beat with tuser in LOAD or SKIP closes the frame as an early tlast would (design-review finding DR-10). The beat writes nothing there. It goes into a holding register (held_reg, with the pair and its tlast), and tready drops. From LOAD the frame moves to FILL for the rest of its symbols, while a full frame in SKIP, or a dropped one, ends at once. Back in IDLE the input computes the same condition that would raise tready, but with a beat held it sets take_reg instead. In the next cycle the held beat opens the frame exactly as a port beat with tuser would, and tready rises one cycle later. take_reg comes from a register, like tready, so the held beat sees the geometry of the waiting job that the previous cycle loaded.
+
+The requests pass through one register stage (enables, half, banks, addresses and data) before they reach the banks, so no input port has a combinational path to a RAM pin. The last write of a frame therefore lands one cycle after load_done. A frame that starts decoding at once is first read by the stream three cycles after load_done, so the stage costs no cycle at the ports.
 
 Output
 ------
 
-tsr_output works through the frame records in strict alternation. For a decoded frame (state DATA) it issues a read of four symbols of one row per cycle (fewer in the last group of a row) while the 160-bit accumulator has room for the reads in flight, packs the symbols LSB first and moves every full 64-bit beat into a single output register. The last beat is zero-padded. It then loads the status beat (status word, n, k) once the status FIFO has room (STATUS), and pushes the word and releases the record in the cycle the beat transfers (SENT). An aborted record sends no beat and only pushes its status (ABORT). m_axis_tvalid and the data come from registers, and m_axis_tvalid is gated by rst_n.
+tsr_output works through the frame records in strict alternation. For a decoded frame (state DATA) it issues a read of four symbols of one row per cycle (fewer in the last group of a row) while the 160-bit accumulator has room for the reads in flight, packs the symbols LSB first and moves every full 64-bit beat into a two-entry register slice. The last beat is zero-padded. It then loads the status beat (status word, n, k) into the slice once the status FIFO has room (STATUS), and pushes the word and releases the record in the cycle after the beat transfers (SENT). An aborted record sends no beat and only pushes its status (ABORT). m_axis_tvalid and the data come from registers, and m_axis_tvalid is gated by rst_n.
+
+The slice is an output register with a skid entry behind it. The accumulator may hand over a beat whenever the skid entry is empty, and that decision reads only registers. The beat goes into the output register if it is empty or being sent, and into the skid entry otherwise. A stalled output register is refilled from the skid entry in the cycle it sends. m_axis_tready thus only enables the slice registers and the flop that records the transfer of a status beat, and it no longer reaches the accumulator's shifter or counters. The status push waits for that flop, one cycle after the transfer. With m_axis_tready high the slice adds no bubble, and after a long stall the page buffer gets the two beats of the slice and two full beats of the accumulator in four consecutive cycles.
 
 At k = 56 a frame is 784 reads and 294 data beats. With m_axis_tready always high the output is read-limited at 24 bits a cycle, and a simulation showed 789 cycles from the start of a frame's output to its status beat. This is well within a decode, and the output holds up the decoder only when the page buffer stalls for longer than a frame.
 
@@ -447,13 +453,13 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
    * - tsr_job_queue, tsr_status_fifo
      - no push when full, no pop when empty, count and level consistent with push and pop, load_done only with a job at the load side, the loaded and marked entries each a run from the head
    * - tsr_input
-     - tready low in reset, the source holds a beat until it transfers, tready between frames only with a job that can take the frame, the two writes of a beat in different banks (DR-5), load_done a pulse
+     - tready low in reset, the source holds a beat until it transfers, tready between frames only with a job that can take the frame, the two writes of a beat in different banks (DR-5), load_done a pulse, a beat held exactly after a tuser beat inside a frame, tready low while it is held, the held beat taken only between frames for a job that can take it and never in the cycle after load_done, and its pair written as the first of the next frame (DR-10). The write checks follow the registered writes, one cycle behind the port
    * - tsr_frame_store
      - at most one stream read and one write-back per bank in every cycle, the fill half never the streamed half, write-back and output reads in different decision halves, chip enables only with an access, no extrinsic read in a first half-iteration, dispatch only while the stream is idle, write-back in lockstep
    * - tsr_ram_1r1w
      - a read never meets a write of the same entry
    * - tsr_output
-     - tvalid low in reset, a beat held until it transfers, reads only of a valid record, read data two cycles after the read, status push only with room, release only of a valid record, the reserved room equal to the accumulator plus the reads in flight and never above 160 bits
+     - tvalid low in reset, a beat held until it transfers, the skid entry filled only behind a stalled beat and never pushed when full, a beat offered in the cycle after a transfer whenever the slice had another, the status push in the cycle after the status beat, reads only of a valid record, read data two cycles after the read, status push only with room, release only of a valid record, the reserved room equal to the accumulator plus the reads in flight and never above 160 bits
    * - tsr_scheduler
      - every word dispatched exactly once per half-iteration and below n, no empty group, groups at least II apart, the barrier and a half-iteration start with no word in flight, barrier turnaround within 10 cycles, records written only into a free half, at most one abort target per request and none without a request, frames start only on a loaded sample half
    * - tsr_xsyn_acc
@@ -470,10 +476,8 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
 Notes for layout
 ----------------
 
-A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. Three kinds of path deserve attention on the chip:
+A synthesis of the full four-engine design at the slow corner (make synth) gives 556,171 cells, 87,553 of them registers, and meets 480 MHz with 25 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr routes each unit, the frame store, the engine and the top with one engine, but not the four-engine top. The path that deserves attention on the chip is the fan-out of the sweep's valid and degree registers of each engine to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
 
-- The sweep's valid and degree registers of each engine fan out to the Chien and Forney registers of all 16 lanes. This is the latest path of the synthesis. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
-- The input writes s_axis_tdata into the sample macros in the cycle it arrives, and s_axis_tvalid gates their chip enables. The input delay budget therefore covers a path into the macros.
-- m_axis_tready steers the output register and, through the count of kept bits, the shift of the 160-bit accumulator.
+No input port reaches a RAM pin, and s_axis_tready and m_axis_tvalid come from registers. m_axis_tready only enables the output's register slice and one flop.
 
 The constraints give each port 30% of the period outside the block.

@@ -39,7 +39,7 @@ Both streams follow AXI4-Stream: a beat transfers in a cycle with tvalid and tre
 Reset
 -----
 
-The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. A frame that was partly sent on the output ends there, without its status beat. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
+The block has one clock domain, so its reset clears everything: the staging registers return to their reset values, queued jobs, frames being loaded, decoded or sent and queued status words are lost, and the interrupt causes are cleared. A frame that was partly sent on the output ends there, without its status beat, and a status beat that transferred in the last cycle before reset leaves no status word. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer. Every port works normally from the first cycle after rst_n rises, and a transfer in that cycle is taken. An APB transfer set up while rst_n is low waits in its access phase and is taken in the first cycle after reset.
 
 The detector is not reset with the block and may be in the middle of a frame. After reset the input discards beats until one carries s_axis_tuser, so the tail of an old frame never pairs with a new job.
 
@@ -50,19 +50,22 @@ A frame is the n x n x 6 channel samples of one page, in row-major bit order. Sa
 
 The first beat of a frame has s_axis_tuser high and the last has s_axis_tlast high.
 
-Frames pair with jobs in submission order, and an aborted job still takes its frame. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded whatever their tlast, and a beat with s_axis_tuser opens the job's frame. Inside an open frame s_axis_tuser is ignored.
+Frames pair with jobs in submission order, and an aborted job still takes its frame. While no submitted job is waiting for its frame, s_axis_tready is low. While a job waits and no frame is open, beats without s_axis_tuser are accepted and discarded whatever their tlast, and a beat with s_axis_tuser opens the job's frame in the cycle it transfers. Once a frame is open, a beat with s_axis_tuser always starts the next frame: it closes the open frame as if that frame's tlast had come just before it, and the input holds the beat and opens the next job's frame with it (see below). This keeps every later frame with its own job when a frame loses its tlast.
 
-The input has two sample buffers. A frame holds one from its tlast until its decode ends, or, if its job was aborted before the decode started, until the job leaves the queue. Between frames the input holds s_axis_tready low while both buffers are held.
+The input has two sample buffers. A frame holds one from its tlast until its decode ends. If its job is aborted after the frame opened and before the decode started, the frame holds its buffer until the job leaves the queue. A job whose abort was resolved before the cycle in which its frame opens has its frame consumed without a buffer. Between frames the input holds s_axis_tready low while both buffers are held, unless the waiting job has been aborted.
 
 =================  ==================================================================
 event              outcome
 =================  ==================================================================
 tlast early        the missing samples read as zero, the frame decodes, status flags a length error
 tlast late         the beats after the last one are accepted and dropped up to tlast, status flags a length error
-no tlast at all    the frame stays open and the input keeps dropping beats until one carries tlast
+tuser inside       the open frame ends before the tuser beat as after an early tlast (missing samples zero, length error), and the tuser beat opens the next frame
+no tlast at all    the frame stays open, and once it is full the input drops beats without tuser until one carries tlast
 =================  ==================================================================
 
-After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. The input stalls only for the reasons above. It never stalls in the middle of a frame, and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, and one cycle after a sample buffer is freed.
+After an early tlast the input writes the missing samples as zero, two symbols a cycle, with s_axis_tready low, so the next frame waits one cycle for every two missing symbols. A frame that is full and waits for its tlast, or one consumed without a buffer, needs no fill. The input stalls only for the reasons above. It never stalls in the middle of a frame, except after a held beat (below), and after a frame's last beat, or after its zero fill, the detector sees at most one idle cycle before the next. s_axis_tready comes from a register. It rises in the second cycle after the access phase of the SUBMIT write, one cycle after the job enters the queue, one cycle after a sample buffer is freed, and in the second cycle after the abort of the waiting job is resolved.
+
+A beat with s_axis_tuser that closes a frame is held inside the input, and s_axis_tready stays low from that beat on. The input takes the held beat as the first beat of the next frame in the cycle in which s_axis_tready would have risen for a beat offered at the port: two cycles after the last fill cycle of the closed frame, or two cycles after the tuser beat if the closed frame needs no fill, and later while no job waits or both buffers are held for a job that is not aborted. The next frame opens in that cycle, and s_axis_tready rises in the cycle after it unless the held beat also carries s_axis_tlast. For example, if job J1's frame at n = 32 loses its tlast and the first beat of J2's frame follows its 512th beat at once, J1's frame is full and needs no fill. With J2 already waiting, the input takes J2's first beat two cycles after it transferred and is ready for J2's second beat in the cycle after that. A reset discards a held beat.
 
 Output stream
 -------------
@@ -81,6 +84,8 @@ others      zero
 A frame with k = 56 has 294 data beats and a status beat. An aborted job sends nothing on the output.
 
 Frames leave in submission order. m_axis_tready may be held low for any time, and the decoder goes on decoding into its second decision buffer until both are full.
+
+m_axis_tvalid, m_axis_tdata, m_axis_tlast and m_axis_tuser come from registers, and m_axis_tready only enables registers. While m_axis_tready is high the output can send a beat in every cycle, but it packs only 24 bits of symbols a cycle, so a frame streams at about one beat in 2.7 cycles. During a stall it keeps up to four beats ready. Once m_axis_tready has been low for 20 cycles or more with at least four data beats of the frame left, the next four beats transfer in consecutive cycles after it rises. For example, a page buffer that holds m_axis_tready low for the first 100 cycles of every frame receives each frame's first four beats in four consecutive cycles.
 
 Status word
 -----------
@@ -157,7 +162,7 @@ A frame decodes once it is fully loaded, the engines are free and a decision buf
 Status queue
 ------------
 
-The status queue holds eight words. A frame's status word is queued in the cycle its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
+The status queue holds eight words. A frame's status word is queued in the cycle after its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
 
 Abort
 -----
@@ -203,5 +208,6 @@ IRQ_ST write and a cause set in one cycle         the cause stays set
 ABORT resolution and a decode start or end        the start or end takes effect first, as in "Abort"
 ABORT resolution and a dispatch of a group        the order is free, and HI_USED counts that half-iteration only if all of its groups were dispatched
 a tlast beat while no frame is open               discarded like any other beat before tuser
+a beat with tuser and tlast inside a frame        it closes the open frame and is then a one-beat frame of its own, which ends as after an early tlast
 reset and any transfer                            reset wins and nothing transfers while rst_n is low, and an APB access waiting at the end of reset is taken in the first cycle after it
 ================================================  ==========================================================================

@@ -36,8 +36,12 @@ module tsr_cover #(
 
     // Input and output
     input logic [1:0] input_state,
+    input logic input_user_close,
+    input logic input_held,
+    input logic job_waiting,
     input logic len_err_event,
     input logic [2:0] output_state,
+    input logic output_skid_valid,
     input logic m_axis_tvalid,
     input logic m_axis_tready,
 
@@ -91,6 +95,10 @@ module tsr_cover #(
     if (!rst_n || !(m_axis_tvalid && !m_axis_tready)) stall_cycles <= 0;
     else if (stall_cycles <= STALL_LONG) stall_cycles <= stall_cycles + 1;
   end
+
+  // A beat left the output register while the skid entry held the next one
+  logic skid_sent;
+  always_ff @(posedge clk) skid_sent <= rst_n && output_skid_valid && m_axis_tvalid && m_axis_tready;
 
   // W before saturation in engine 0, one bit at a time
   logic [5:0] w_high;
@@ -160,9 +168,14 @@ module tsr_cover #(
   // Streams
   tlast_early: cover property (@(posedge clk) live && len_err_event && input_state == INPUT_FILL);
   tlast_late: cover property (@(posedge clk) live && len_err_event && input_state == INPUT_SKIP);
+  tuser_closes_loading: cover property (@(posedge clk) live && input_user_close && input_state != INPUT_SKIP);
+  tuser_closes_full: cover property (@(posedge clk) live && input_user_close && input_state == INPUT_SKIP);
+  held_beat_waits: cover property (@(posedge clk) live && input_held && !job_waiting);
   load_decode_output_overlap: cover property (@(posedge clk)
       live && input_state != INPUT_IDLE && sched_state != SCHED_IDLE && output_state != OUTPUT_IDLE);
   output_stall_long: cover property (@(posedge clk) live && stall_cycles > STALL_LONG);
+  output_slice_full: cover property (@(posedge clk) live && output_skid_valid && !m_axis_tready);
+  output_slice_drains: cover property (@(posedge clk) live && skid_sent && m_axis_tvalid && m_axis_tready);
 
   // Reset
   reset_while_loading: cover property (@(posedge clk) in_reset && input_state != INPUT_IDLE);
@@ -196,8 +209,12 @@ bind tsr_top tsr_cover #(.ENGINES(ENGINES)) u_cover (
     .stat_push(stat_push),
     .stat_data(stat_data),
     .input_state(u_input.state_reg),
+    .input_user_close(u_input.close_user),
+    .input_held(u_input.held_reg),
+    .job_waiting(load_valid),
     .len_err_event(len_err_event),
     .output_state(u_output.state_reg),
+    .output_skid_valid(u_output.skid_valid_reg),
     .m_axis_tvalid(m_axis_tvalid),
     .m_axis_tready(m_axis_tready),
     .eng_done(eng_done),

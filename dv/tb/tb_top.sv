@@ -41,6 +41,8 @@ module tb_top;
   int unsigned        source_stall = 0;
   int unsigned        source_gap = 0;
   int unsigned        source_gap_max = 1;
+  int unsigned        sink_mode = 0;
+  int unsigned        sink_hold = 100;
   int unsigned        sink_stall = 0;
   int unsigned        sink_long = 0;
   int unsigned        sink_long_min = 1000;
@@ -78,6 +80,8 @@ module tb_top;
         "source_stall": source_stall = number;
         "source_gap": source_gap = number;
         "source_gap_max": source_gap_max = number;
+        "sink_mode": sink_mode = number;
+        "sink_hold": sink_hold = number;
         "sink_stall": sink_stall = number;
         "sink_long": sink_long = number;
         "sink_long_min": sink_long_min = number;
@@ -162,10 +166,12 @@ module tb_top;
       .rst_n(rst_n),
       .start(start),
       .seed(seed),
+      .mode(sink_mode),
       .stall_per_mille(sink_stall),
       .long_count(sink_long),
       .long_min(sink_long_min),
       .long_max(sink_long_max),
+      .frame_hold(sink_hold),
       .start_cycle(sink_start),
       .s_tdata(out_tdata),
       .s_tvalid(out_tvalid),
@@ -252,8 +258,11 @@ module tb_top;
   );
 `endif
 
-  // Port rules around reset and the input stream
-  logic frame_open = 1'b0;
+  // Port rules around reset and the input stream. A tuser beat inside a frame
+  // closes it and waits in the input, and its frame counts as open once
+  // s_axis_tready rises for the next beat.
+  bit frame_open = 1'b0;
+  bit frame_waiting = 1'b0;
 
   always @(posedge clk) begin
     if (start && !rst_n && por_count > 1) begin
@@ -262,15 +271,23 @@ module tb_top;
             $sformatf(
             "in reset: s_axis_tready %b m_axis_tvalid %b s_apb_pready %b irq %b", in_tready, out_tvalid, apb_pready, irq
             ));
-      frame_open <= 1'b0;
+      frame_open = 1'b0;
+      frame_waiting = 1'b0;
     end else if (rst_n) begin
       if ($isunknown({in_tready, out_tvalid, irq})) fail("s_axis_tready, m_axis_tvalid or irq is X");
       if (apb_pready !== 1'b1) fail("s_apb_pready low outside reset");
       // Once a frame has opened, the input takes every beat up to tlast.
+      if (frame_waiting && in_tready) begin
+        frame_waiting = 1'b0;
+        frame_open = 1'b1;
+      end
       if (frame_open && in_tvalid && !in_tready) fail("input stalled inside a frame");
       if (in_tvalid && in_tready) begin
-        if (in_tlast) frame_open <= 1'b0;
-        else if (in_tuser) frame_open <= 1'b1;
+        if (in_tuser && frame_open) begin
+          frame_open = 1'b0;
+          frame_waiting = !in_tlast;
+        end else if (in_tlast) frame_open = 1'b0;
+        else if (in_tuser) frame_open = 1'b1;
       end
     end
   end
@@ -303,6 +320,7 @@ module tb_top;
     StallBuffers,
     StallZeroFill,
     StallIdle,
+    StallHeld,
     StallLate,
     StallReset,
     StallReasons
@@ -322,6 +340,7 @@ module tb_top;
   bit started[MaxJobs];
   bit ended[MaxJobs];
   bit marked[MaxJobs];
+  bit dropped[MaxJobs];
   int resolve_edge = -1;
   bit decoding_seen = 1'b0;
   bit tracker_rst_seen = 1'b0;
@@ -330,9 +349,12 @@ module tb_top;
   int frame_beats_seen = 0;
   int close_edge = -1;
   int fill_cycles = 0;
+  bit held = 1'b0;
   int unsigned gap_offers = 0;
+  bit status_beat_before = 1'b0;
   bit no_job_before = 1'b0;
-  int busy_before = 0;
+  bit full_before = 1'b0;
+  bit cause_before_last = 1'b0;
   int unsigned stall_count[StallReasons];
 
   function automatic string state_name(int state);
@@ -376,6 +398,7 @@ module tb_top;
     popped = 0;
     current_job = -1;
     in_frame = 1'b0;
+    held = 1'b0;
     close_edge = -1;
     resolve_edge = -1;
     status_level = 0;
@@ -383,6 +406,7 @@ module tb_top;
       started[k] = 1'b0;
       ended[k] = 1'b0;
       marked[k] = 1'b0;
+      dropped[k] = 1'b0;
     end
     tb_pkg::out_beats = 0;
     tb_pkg::status_pushes = 0;
@@ -398,28 +422,41 @@ module tb_top;
     return (n * n + 1) / 2;
   endfunction
 
+  // Sample buffers held: a frame's from its tlast until its decode ends, or
+  // until its job leaves the queue if the job was aborted before the decode.
+  // The frame of a job aborted before it opened holds none.
+  function automatic int buffers_held();
+    int busy;
+    busy = 0;
+    for (int k = 0; k < closed; k++) if (!dropped[k] && !(ended[k] || (!started[k] && popped > k))) busy++;
+    return busy;
+  endfunction
+
   // Each stall outside a frame must have one of the causes the interface
-  // chapter lists. A sample buffer counts as busy from its frame's tlast
-  // until the decode ends, or until the pop of an aborted job that never
-  // started, whichever is later. s_axis_tready comes from a register and
-  // follows its causes one cycle later, so a stall that only the state of
-  // the cycle before explains is allowed and counted apart as late. The zero
-  // fill after an early tlast is followed by the idle cycle of every frame.
+  // chapter lists, and both buffers held stop only a job that is not aborted.
+  // s_axis_tready comes from a register and follows its causes one cycle
+  // later, so a stall that only the state of the cycle before explains is
+  // allowed and counted apart as late. The zero fill after an early tlast is
+  // followed by the idle cycle of every frame. A held tuser beat is taken when
+  // s_axis_tready would have risen, and s_axis_tready rises a cycle later, so
+  // its stalls may follow their causes by two cycles.
   function automatic void check_stall(int edge_cycle, bit stalled);
     int busy;
     int since;
     bit no_job;
+    bit full;
 
-    busy = 0;
-    for (int k = 0; k < closed; k++) if (!(ended[k] || (!started[k] && popped > k))) busy++;
+    busy = buffers_held();
     no_job = opened >= submitted;
-    since  = edge_cycle - close_edge;
+    full = !no_job && busy >= SampleBuffers && !marked[opened];
+    since = edge_cycle - close_edge;
     if (stalled) begin
       if (no_job) stall_count[StallNoJob]++;
-      else if (busy >= SampleBuffers) stall_count[StallBuffers]++;
+      else if (full) stall_count[StallBuffers]++;
       else if (close_edge >= 0 && fill_cycles > 0 && since <= fill_cycles + IdleAfterFrame) stall_count[StallZeroFill]++;
       else if (close_edge >= 0 && fill_cycles == 0 && since <= IdleAfterFrame) stall_count[StallIdle]++;
-      else if (no_job_before || busy_before >= SampleBuffers) stall_count[StallLate]++;
+      else if (held && (since <= fill_cycles + IdleAfterFrame + 1 || cause_before_last)) stall_count[StallHeld]++;
+      else if (no_job_before || full_before) stall_count[StallLate]++;
       else
         fail($sformatf(
              "input stalled between frames with job %0d waiting, %0d sample buffers busy, %0d cycles after the last tlast (zero fill %0d)",
@@ -429,8 +466,9 @@ module tb_top;
              fill_cycles
              ));
     end
+    cause_before_last = no_job_before || full_before;
     no_job_before = no_job;
-    busy_before = busy;
+    full_before = full;
   endfunction
 
   function automatic void resolve_abort(int edge_cycle);
@@ -501,8 +539,10 @@ module tb_top;
       if (tracker_rst_seen) enter_phase(tracker_phase + 1);
       tracker_rst_seen = 1'b0;
       if (in_tvalid) stall_count[StallReset]++;
+      status_beat_before = 1'b0;
       no_job_before = 1'b1;
-      busy_before = 0;
+      full_before = 1'b0;
+      cause_before_last = 1'b1;
       decoding_seen = 1'b0;
     end else begin
       tracker_rst_seen = 1'b1;
@@ -513,6 +553,20 @@ module tb_top;
         else begin
           ended[current_job] = 1'b1;
           tb_pkg::end_cycle[global_job(current_job)] = edge_cycle - 1;
+        end
+      end
+      // A held tuser beat was taken in the cycle before s_axis_tready rose
+      if (held && in_tready) begin
+        held = 1'b0;
+        if (opened >= submitted) fail("the input took a held beat while no job waited for a frame");
+        else if (buffers_held() >= SampleBuffers && !marked[opened])
+          fail($sformatf("the input took a held beat for job %0d with both sample buffers held", global_job(opened)));
+        else begin
+          tb_pkg::note($sformatf("frame of job %0d opens with the held beat", global_job(opened)));
+          dropped[opened] = marked[opened];
+          opened++;
+          in_frame = 1'b1;
+          frame_beats_seen = 1;
         end
       end
       if (resolve_edge >= 0 && edge_cycle > resolve_edge) begin
@@ -558,12 +612,23 @@ module tb_top;
       end
       if (apb_xfer && apb_pwrite && apb_paddr[11:2] == 10'h00B && apb_pwdata[0]) resolve_edge = edge_cycle + 1;
 
-      // Input frames pair with jobs in submission order
-      if (in_tvalid && in_tready) begin
+      // Input frames pair with jobs in submission order. A tuser beat inside a
+      // frame closes it as an early tlast would and waits for the next job.
+      if (in_tvalid && in_tready && in_frame && in_tuser) begin
+        if (in_tlast) fail("a held beat with tlast is beyond what the tracker follows");
+        fill_cycles = !dropped[closed] && full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
+        close_edge = edge_cycle;
+        closed++;
+        in_frame = 1'b0;
+        held = 1'b1;
+      end else if (in_tvalid && in_tready) begin
         if (!in_frame) begin
           if (opened >= submitted) fail("input took a beat while no job waited for a frame");
+          else if (buffers_held() >= SampleBuffers && !marked[opened])
+            fail($sformatf("input took a beat for job %0d with both sample buffers held", global_job(opened)));
           else if (in_tuser) begin
             tb_pkg::note($sformatf("frame of job %0d opens", global_job(opened)));
+            dropped[opened] = marked[opened];
             opened++;
             in_frame = 1'b1;
             frame_beats_seen = 0;
@@ -571,7 +636,7 @@ module tb_top;
         end
         if (in_frame) frame_beats_seen++;
         if (in_frame && in_tlast) begin
-          fill_cycles = full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
+          fill_cycles = !dropped[closed] && full_beats(closed) > frame_beats_seen ? full_beats(closed) - frame_beats_seen : 0;
           close_edge = edge_cycle;
           closed++;
           in_frame = 1'b0;
@@ -594,7 +659,8 @@ module tb_top;
       // Status queue as the ports see it
       push = u_dut.u_status_fifo.push;
       read_status = apb_xfer && !apb_pwrite && apb_paddr[11:2] == 10'h00C;
-      if (status_beat && !push) fail("a status beat transferred without queueing its status word");
+      if (status_beat_before && !push) fail("a status word was not queued in the cycle after its status beat");
+      status_beat_before = status_beat;
       if (status_beat && status_level >= StatusDepth)
         fail("a status beat transferred while the status queue was full");
       if (out_tvalid && out_tready) tb_pkg::out_beats++;
@@ -610,11 +676,18 @@ module tb_top;
       fail($sformatf("%0d expected aborts never resolved", case_aborts.size() - abort_index));
   endtask
 
+  task automatic report_page_buffer();
+    if (sink_mode != 2) return;
+    $display("page buffer held %0d frames for %0d cycles, shortest run of beats one a cycle after a hold %0d",
+             u_page_buffer.runs_checked, sink_hold, u_page_buffer.shortest_run);
+    if (frames_out > 0 && u_page_buffer.runs_checked == 0) fail("no run of beats after a hold was checked");
+  endtask
+
   task automatic report_stalls();
     $display(
-        "input stalls between frames, %0d cycles with a beat offered: no job %0d, sample buffers %0d, zero fill %0d, idle after frame %0d, one cycle late %0d, reset %0d",
+        "input stalls between frames, %0d cycles with a beat offered: no job %0d, sample buffers %0d, zero fill %0d, idle after frame %0d, held beat %0d, one cycle late %0d, reset %0d",
         gap_offers, stall_count[StallNoJob], stall_count[StallBuffers], stall_count[StallZeroFill],
-        stall_count[StallIdle], stall_count[StallLate], stall_count[StallReset]);
+        stall_count[StallIdle], stall_count[StallHeld], stall_count[StallLate], stall_count[StallReset]);
     if (frames_sent > 0 && gap_offers == 0) fail("the stall check saw no beat offered outside a frame");
   endtask
 
@@ -624,7 +697,9 @@ module tb_top;
 `ifdef TSR_GATE
     $display("checked %0d output beats and %0d status words, at cycle %0d", u_scoreboard.beats_checked, statuses_read,
              tb_pkg::cycle);
+    report_page_buffer();
 `else
+    report_page_buffer();
     check_aborts_done();
     report_stalls();
     $display("checked %0d output beats, %0d status words, %0d decodes with %0d extrinsic writes, at cycle %0d",

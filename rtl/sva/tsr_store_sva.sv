@@ -22,10 +22,14 @@ module tsr_input_sva (
     input smp_wr_half,
     input [3:0] smp_wr_bank,
     input [2*`TSR_ADDR_W-1:0] smp_wr_addr,
-    input [1:0] state_reg
+    input [2*`TSR_SMP_SYM_W-1:0] smp_wr_data,
+    input [1:0] state_reg,
+    input held_reg,
+    input take_reg
 );
 
   localparam [1:0] ST_IDLE = 2'd0;
+  localparam SYM2_W = 2 * `TSR_SMP_SYM_W;
   localparam ADDR_W = `TSR_ADDR_W;
 
   // Stream rules at the input
@@ -58,6 +62,66 @@ module tsr_input_sva (
   a_load_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !load_done);
 
+  // Frames as the port delimits them. A tuser beat inside a frame ends it and is held
+  // until the input takes it as the first beat of the next frame.
+  logic frame_reg;
+  logic dropped_reg;
+  logic model_held_reg;
+  logic [SYM2_W-1:0] model_held_data_reg;
+
+  wire accept = s_axis_tvalid && s_axis_tready;
+  wire user_close = frame_reg && accept && s_axis_tuser;
+  wire opening = (!frame_reg && accept && s_axis_tuser) || take_reg;
+  wire in_frame = frame_reg || opening;
+  wire dropped = opening ? job_marked : dropped_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done) frame_reg <= 1'b0;
+    else frame_reg <= in_frame;
+    if (opening) dropped_reg <= job_marked;
+    if (!rst_n || take_reg) model_held_reg <= 1'b0;
+    else if (user_close) model_held_reg <= 1'b1;
+    if (user_close) model_held_data_reg <= s_axis_tdata[SYM2_W-1:0];
+  end
+
+  a_held_after_tuser :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg == model_held_reg);
+
+  a_held_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg |-> !s_axis_tready);
+
+  a_take_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_reg |-> held_reg && !frame_reg && (state_reg == ST_IDLE) && job_valid && (fill_free || job_marked));
+
+  // The held beat opens the next frame no earlier than a beat at the port could
+  a_take_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !take_reg);
+
+  // The writes reach the banks one cycle after their beat, so the frames that
+  // the write checks follow are the port's frames one cycle late.
+  logic open_late_reg;
+  logic done_late_reg;
+  logic open_marked_late_reg;
+  logic [5:0] open_n_late_reg;
+
+  logic open_held_late_reg;
+  logic [SYM2_W-1:0] open_data_late_reg;
+
+  always_ff @(posedge clk) begin
+    open_late_reg <= rst_n && opening;
+    done_late_reg <= rst_n && load_done;
+    open_marked_late_reg <= job_marked;
+    open_n_late_reg <= job_n;
+    open_held_late_reg <= take_reg;
+    open_data_late_reg <= model_held_data_reg;
+  end
+
+  // The first pair of a frame opened by a held beat carries that beat
+  a_held_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    open_late_reg && open_held_late_reg && smp_wr_en[0] |-> smp_wr_data == open_data_late_reg);
+
   // Next element in order
   logic model_frame_reg;
   logic model_dropped_reg;
@@ -65,11 +129,9 @@ module tsr_input_sva (
   logic [5:0] model_row_reg;
   logic [5:0] model_col_reg;
 
-  wire accept = s_axis_tvalid && s_axis_tready;
-  wire opening = !model_frame_reg && accept && s_axis_tuser;
-  wire in_frame = model_frame_reg || opening;
-  wire dropped = opening ? job_marked : model_dropped_reg;
-  wire [5:0] n = opening ? job_n : model_n_reg;
+  wire write_frame = model_frame_reg || open_late_reg;
+  wire write_dropped = open_late_reg ? open_marked_late_reg : model_dropped_reg;
+  wire [5:0] n = open_late_reg ? open_n_late_reg : model_n_reg;
 
   wire [5:0] row1 = (model_col_reg == n - 6'd1) ? model_row_reg + 6'd1 : model_row_reg;
   wire [5:0] col1 = (model_col_reg == n - 6'd1) ? 6'd0 : model_col_reg + 6'd1;
@@ -80,18 +142,18 @@ module tsr_input_sva (
   wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : model_col_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load_done) begin
+    if (!rst_n || done_late_reg) begin
       model_frame_reg <= 1'b0;
       model_row_reg   <= 6'd0;
       model_col_reg   <= 6'd0;
     end else begin
-      model_frame_reg <= in_frame;
+      model_frame_reg <= write_frame;
       model_row_reg   <= row_after;
       model_col_reg   <= col_after;
     end
-    if (opening) begin
-      model_dropped_reg <= job_marked;
-      model_n_reg <= job_n;
+    if (open_late_reg) begin
+      model_dropped_reg <= open_marked_late_reg;
+      model_n_reg <= open_n_late_reg;
     end
   end
 
@@ -105,7 +167,7 @@ module tsr_input_sva (
   logic model_half_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load_done) model_half_set_reg <= 1'b0;
+    if (!rst_n || done_late_reg) model_half_set_reg <= 1'b0;
     else if (smp_wr_en[0]) model_half_set_reg <= 1'b1;
     if (smp_wr_en[0] && !model_half_set_reg) model_half_reg <= smp_wr_half;
   end
@@ -122,7 +184,7 @@ module tsr_input_sva (
   wire [12:0] written_count = written_count_reg + 13'(smp_wr_en[0]) + 13'(smp_wr_en[1]);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || load_done) begin
+    if (!rst_n || done_late_reg) begin
       for (int row = 0; row < 64; row++) written_reg[row] <= '0;
       written_count_reg <= '0;
     end else begin
@@ -134,7 +196,7 @@ module tsr_input_sva (
 
   // Every write lands on the next element in order, once, inside the frame
   a_write_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) (|smp_wr_en) |-> in_frame && !dropped);
+  assert property (@(posedge clk) disable iff (!rst_n) (|smp_wr_en) |-> write_frame && !write_dropped);
 
   a_write_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -160,14 +222,15 @@ module tsr_input_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
     smp_wr_en[0] && model_half_set_reg |-> smp_wr_half == model_half_reg);
 
-  // Frame end
+  // Frame end: load_done comes with the last request, and the last write lands a cycle later
   a_frame_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_done && !dropped |-> (row_after == n) && (col_after == 6'd0) && (written_count == 13'(n) * 13'(n)));
+    done_late_reg && !write_dropped |-> (row_after == n) && (col_after == 6'd0) &&
+      (written_count == 13'(n) * 13'(n)));
 
   a_dropped_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_done && dropped |-> (row_after == 6'd0) && (col_after == 6'd0) && (written_count == 13'd0));
+    done_late_reg && write_dropped |-> (row_after == 6'd0) && (col_after == 6'd0) && (written_count == 13'd0));
 
   a_done_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |-> in_frame);
@@ -500,7 +563,9 @@ module tsr_output_sva (
     input [2:0] rd_p1_syms_reg,
     input [2:0] rd_p2_syms_reg,
     input [7:0] acc_cnt_reg,
-    input [7:0] res_reg
+    input [7:0] res_reg,
+    input push,
+    input skid_valid_reg
 );
 
   wire [7:0] p1_bits = rd_p1_valid_reg ? 8'(rd_p1_syms_reg) * 8'd6 : 8'd0;
@@ -518,6 +583,25 @@ module tsr_output_sva (
   ) && $stable(
       m_axis_tuser
   ));
+
+  // Register slice: the skid entry fills only behind a stalled beat and empties first
+  a_skid_behind_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_reg |-> m_axis_tvalid);
+
+  a_no_push_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !skid_valid_reg);
+
+  a_skid_stalled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !skid_valid_reg && !(m_axis_tvalid && !m_axis_tready && push) |=> !skid_valid_reg);
+
+  a_beat_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && (skid_valid_reg || push) |=> m_axis_tvalid);
+
+  a_status_push_after_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axis_tvalid && m_axis_tready && m_axis_tlast |=> stat_push);
 
   a_reads_with_record :
   assert property (@(posedge clk) disable iff (!rst_n) out_rd_en |-> rec_valid[out_rd_half]);
@@ -574,7 +658,10 @@ bind tsr_input tsr_input_sva u_input_sva (
     .smp_wr_half(smp_wr_half),
     .smp_wr_bank(smp_wr_bank),
     .smp_wr_addr(smp_wr_addr),
-    .state_reg(state_reg)
+    .smp_wr_data(smp_wr_data),
+    .state_reg(state_reg),
+    .held_reg(held_reg),
+    .take_reg(take_reg)
 );
 
 bind tsr_frame_store tsr_frame_store_sva #(
@@ -711,7 +798,9 @@ bind tsr_output tsr_output_sva u_output_sva (
     .rd_p1_syms_reg(rd_p1_syms_reg),
     .rd_p2_syms_reg(rd_p2_syms_reg),
     .acc_cnt_reg(acc_cnt_reg),
-    .res_reg(res_reg)
+    .res_reg(res_reg),
+    .push(push),
+    .skid_valid_reg(skid_valid_reg)
 );
 
 bind tsr_ram_1r1w tsr_ram_1r1w_sva #(
