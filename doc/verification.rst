@@ -93,7 +93,7 @@ An exclusion names a file, a line or range and the reason, one per line in dv/co
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
+The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the two exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -124,8 +124,6 @@ total               1558/1558 100%   707/707 100%
 =================  ========  ============================================================
 file               lines     reason
 =================  ========  ============================================================
-rtl/tsr_gf.vh      30-45     gf_inv is called by no RTL module, so it builds no logic
-rtl/tsr_gf.vh      65-76     gf_exp_mul is called only by the lane checker
 rtl/tsr_input.v    164-165   the default arm returns an unused state encoding to idle
 rtl/tsr_output.v   221-222   the default arm returns an unused state encoding to idle
 =================  ========  ============================================================

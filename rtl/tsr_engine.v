@@ -298,6 +298,8 @@ module tsr_engine (
     end
   end
 
+  // The shortened degrees read no buffer entry, so their magnitudes are zeroed as in the lanes' own
+  // vectors. A root there fails the lane, so the value never reaches a metric that is used.
   reg [`TSR_MAG_SYM_W-1:0] read_mag;
   reg [SOFT_W-1:0] soft_value;
   integer bit_index;

@@ -26,24 +26,6 @@ function [5:0] gf_sq;
   end
 endfunction
 
-// a^62 = a^-1 for nonzero a; zero maps to zero
-function [5:0] gf_inv;
-  input [5:0] a;
-  reg [5:0] a2;
-  reg [5:0] a4;
-  reg [5:0] a8;
-  reg [5:0] a16;
-  reg [5:0] a32;
-  begin
-    a2 = gf_sq(a);
-    a4 = gf_sq(a2);
-    a8 = gf_sq(a4);
-    a16 = gf_sq(a8);
-    a32 = gf_sq(a16);
-    gf_inv = gf_mul(gf_mul(gf_mul(a2, a4), gf_mul(a8, a16)), a32);
-  end
-endfunction
-
 // alpha^e for e = 0..63 (alpha^63 = 1)
 function [5:0] gf_alpha_pow;
   input [5:0] e;
@@ -51,26 +33,12 @@ function [5:0] gf_alpha_pow;
   reg [5:0] square;
   integer i;
   begin
-    value = 6'd1;
+    value  = 6'd1;
     square = 6'd2;
     for (i = 0; i < 6; i = i + 1) begin
       if (e[i]) value = gf_mul(value, square);
       square = gf_sq(square);
     end
     gf_alpha_pow = value;
-  end
-endfunction
-
-// (a * b) mod 63 for exponents, a and b in 0..63
-function [5:0] gf_exp_mul;
-  input [5:0] a;
-  input [2:0] b;
-  reg [8:0] product;
-  reg [8:0] folded;
-  begin
-    product = a * b;
-    folded = {3'd0, product[5:0]} + {6'd0, product[8:6]};
-    if (folded >= 9'd63) folded = folded - 9'd63;
-    gf_exp_mul = folded[5:0];
   end
 endfunction

@@ -26,6 +26,16 @@ module tsr_lane_sva (
   localparam LANE_LAT = `TSR_LANE_LAT;
   localparam [`TSR_IDX_W-1:0] LAST_DEG = `TSR_NMAX - 1;
 
+  // (a * b) mod 63 on exponents, a in 0..63
+  function automatic logic [5:0] gf_exp_mul(input logic [5:0] a, input logic [2:0] b);
+    logic [8:0] product;
+    logic [8:0] folded;
+    product = a * b;
+    folded  = {3'd0, product[5:0]} + {6'd0, product[8:6]};
+    if (folded >= 9'd63) folded = folded - 9'd63;
+    return folded[5:0];
+  endfunction
+
   // Loaded patterns waiting for their result
   // A load can arrive while the previous pattern still sweeps, so two can be outstanding.
   logic [`TSR_SYN_W-1:0] held_syn[2];
@@ -72,7 +82,8 @@ module tsr_lane_sva (
   wire oldest_en = held_en[pop_ptr[0]];
 
   // Largest v up to t with a nonsingular v x v Hankel matrix
-  function automatic [1:0] locator_degree(input [5*SYM_W-1:0] syn, input [`TSR_R_W-1:0] r);
+  function automatic [1:0] locator_degree(input logic [5*SYM_W-1:0] syn,
+                                          input logic [`TSR_R_W-1:0] r);
     logic [SYM_W-1:0] s1, s2, s3, s4, s5;
     logic [SYM_W-1:0] det2, det3;
     s1 = syn[0*SYM_W+:SYM_W];
@@ -90,9 +101,9 @@ module tsr_lane_sva (
   endfunction
 
   // S_i plus the corrections' contributions e_u alpha^(i m_u), zero for every i = 1..r
-  function automatic bit syndromes_cleared(input [`TSR_SYN_W-1:0] syn, input [`TSR_R_W-1:0] r,
-                                           input [1:0] count, input [`TSR_TMAX*SYM_W-1:0] degrees,
-                                           input [`TSR_TMAX*SYM_W-1:0] values);
+  function automatic bit syndromes_cleared(
+      input logic [`TSR_SYN_W-1:0] syn, input logic [`TSR_R_W-1:0] r, input logic [1:0] count,
+      input logic [`TSR_TMAX*SYM_W-1:0] degrees, input logic [`TSR_TMAX*SYM_W-1:0] values);
     logic [SYM_W-1:0] residual;
     for (int i = 1; i <= RMAX; i++) begin
       if (i <= r) begin
