@@ -110,27 +110,28 @@ The registers are 32 bits wide at word addresses. An access to an address not li
 
 s_apb_pstrb selects the bytes written in the read-write registers and in IRQ_ST. A write to SUBMIT or ABORT acts whatever s_apb_pstrb holds. Writes to read-only registers are ignored without error, and write-only registers read as zero.
 
-==========  ======  ======  ===========================================================
-offset      name    access  contents
-==========  ======  ======  ===========================================================
-0x000       ID      RO      0x54535231
-0x004       MODE    RW      staged mode, fields below
-0x008       BYPASS  RW      THRESHOLD [4:0], reset 31
-0x010       ALPHA0  RW      alpha entry e (e = 0 to 7) in [4e+3:4e], reset 0
-0x014       ALPHA1  RW      alpha entries 8 to 15 likewise, reset 0
-0x018       BETA0   RW      beta entry e (e = 0 to 3) in [8e+4:8e], reset 0
-0x01C       BETA1   RW      beta entries 4 to 7 likewise, reset 0
-0x020       BETA2   RW      beta entries 8 to 11 likewise, reset 0
-0x024       BETA3   RW      beta entries 12 to 15 likewise, reset 0
-0x028       SUBMIT  WO      TAG [7:0], and the write submits a job with the staged mode
-0x02C       ABORT   WO      writing 1 to bit 0 requests an abort
-0x030       STATUS  RO      reading pops the oldest status word
-0x034       LEVEL   RO      JOBS [2:0], STATUS_LEVEL [11:8], DECODING [16]
-0x038       IRQ_ST  RW1C    interrupt causes, below, reset 0
-0x03C       IRQ_EN  RW      interrupt enables, same bits, reset 0
-==========  ======  ======  ===========================================================
+==========  =======  ======  ===========================================================
+offset      name     access  contents
+==========  =======  ======  ===========================================================
+0x000       ID       RO      0x54535231
+0x004       MODE     RW      staged mode, fields below
+0x008       BYPASS   RW      THRESHOLD [4:0], reset 31
+0x00C       VERSION  RO      release of the block, MAJOR [15:8] and MINOR [7:0]: 0x00000100
+0x010       ALPHA0   RW      alpha entry e (e = 0 to 7) in [4e+3:4e], reset 0
+0x014       ALPHA1   RW      alpha entries 8 to 15 likewise, reset 0
+0x018       BETA0    RW      beta entry e (e = 0 to 3) in [8e+4:8e], reset 0
+0x01C       BETA1    RW      beta entries 4 to 7 likewise, reset 0
+0x020       BETA2    RW      beta entries 8 to 11 likewise, reset 0
+0x024       BETA3    RW      beta entries 12 to 15 likewise, reset 0
+0x028       SUBMIT   WO      TAG [7:0], and the write submits a job with the staged mode
+0x02C       ABORT    WO      writing 1 to bit 0 requests an abort
+0x030       STATUS   RO      reading pops the oldest status word
+0x034       LEVEL    RO      JOBS [2:0], STATUS_LEVEL [11:8], DECODING [16]
+0x038       IRQ_ST   RW1C    interrupt causes, below, reset 0
+0x03C       IRQ_EN   RW      interrupt enables, same bits, reset 0
+==========  =======  ======  ===========================================================
 
-The unused bits of every register read as zero.
+The unused bits of every register read as zero. ID reads the same in every release of the block, and VERSION tells the releases apart. This document describes release 1.0, so VERSION reads 0x00000100.
 
 ==========  =====  ==========  ======================================
 field       bits   reset       legal values

@@ -55,7 +55,8 @@ module tsr_apb_regs (
   localparam SEL_LEVEL = 12;
   localparam SEL_IRQ_STATUS = 13;
   localparam SEL_IRQ_ENABLE = 14;
-  localparam SEL_W = 15;
+  localparam SEL_VERSION = 15;
+  localparam SEL_W = 16;
 
   // MODE register fields
   localparam MODE_N_LSB = 0;
@@ -100,6 +101,7 @@ module tsr_apb_regs (
       `TSR_REG_ID: sel_decode[SEL_ID] = 1'b1;
       `TSR_REG_MODE: sel_decode[SEL_MODE] = 1'b1;
       `TSR_REG_BYPASS: sel_decode[SEL_BYPASS] = 1'b1;
+      `TSR_REG_VERSION: sel_decode[SEL_VERSION] = 1'b1;
       `TSR_REG_ALPHA0: sel_decode[SEL_ALPHA0] = 1'b1;
       `TSR_REG_ALPHA1: sel_decode[SEL_ALPHA1] = 1'b1;
       `TSR_REG_BETA0: sel_decode[SEL_BETA0] = 1'b1;
@@ -307,6 +309,7 @@ module tsr_apb_regs (
   always @(*) begin
     read_data = 32'd0;
     if (sel_reg[SEL_ID]) read_data = read_data | `TSR_ID_VALUE;
+    if (sel_reg[SEL_VERSION]) read_data = read_data | `TSR_VERSION_VALUE;
     if (sel_reg[SEL_MODE]) read_data = read_data | mode_reg;
     if (sel_reg[SEL_BYPASS]) read_data = read_data | bypass_reg;
     if (sel_reg[SEL_ALPHA0]) read_data = read_data | alpha0_reg;

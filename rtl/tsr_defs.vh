@@ -122,6 +122,7 @@
 `define TSR_REG_ID 12'h000
 `define TSR_REG_MODE 12'h004
 `define TSR_REG_BYPASS 12'h008
+`define TSR_REG_VERSION 12'h00C
 `define TSR_REG_ALPHA0 12'h010
 `define TSR_REG_ALPHA1 12'h014
 `define TSR_REG_BETA0 12'h018
@@ -135,6 +136,7 @@
 `define TSR_REG_IRQ_STATUS 12'h038
 `define TSR_REG_IRQ_ENABLE 12'h03C
 `define TSR_ID_VALUE 32'h5453_5231
+`define TSR_VERSION_VALUE 32'h0000_0100
 
 // Interrupt causes
 `define TSR_IRQ_W 4

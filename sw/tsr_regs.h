@@ -6,6 +6,7 @@
 #define TSR_REG_ID         0x000u /* RO */
 #define TSR_REG_MODE       0x004u /* RW */
 #define TSR_REG_BYPASS     0x008u /* RW */
+#define TSR_REG_VERSION    0x00Cu /* RO */
 #define TSR_REG_ALPHA0     0x010u /* RW, reset 0 */
 #define TSR_REG_ALPHA1     0x014u /* RW, reset 0 */
 #define TSR_REG_BETA0      0x018u /* RW, reset 0 */
@@ -20,6 +21,13 @@
 #define TSR_REG_IRQ_ENABLE 0x03Cu /* IRQ_EN, RW, reset 0 */
 
 #define TSR_ID_VALUE 0x54535231u
+
+/* VERSION, release 1.0 */
+#define TSR_VERSION_MAJOR_SHIFT 8u
+#define TSR_VERSION_MAJOR_MASK  0x0000FF00u
+#define TSR_VERSION_MINOR_SHIFT 0u
+#define TSR_VERSION_MINOR_MASK  0x000000FFu
+#define TSR_VERSION_VALUE       0x00000100u
 
 /* MODE */
 #define TSR_MODE_N_SHIFT   0u

@@ -5,6 +5,7 @@ module tb_reset_x;
 
   localparam string TestName = "reset_x";
   localparam logic [31:0] IdValue = 32'h5453_5231;
+  localparam logic [31:0] VersionValue = 32'h0000_0100;
   localparam logic [31:0] ModeReset = 32'h0108_473f;
   localparam logic [31:0] BypassReset = 32'h0000_001f;
   localparam logic [31:0] AllBits = 32'hffff_ffff;
@@ -206,6 +207,7 @@ module tb_reset_x;
     read_register(12'h000, IdValue);
     read_register(12'h004, ModeReset);
     read_register(12'h008, BypassReset);
+    read_register(12'h00c, VersionValue);
     read_register(12'h010, 32'h0);
     read_register(12'h014, 32'h0);
     read_register(12'h018, 32'h0);
@@ -218,7 +220,7 @@ module tb_reset_x;
     read_register(12'h034, 32'h0);
     read_register(12'h038, 32'h0);
     read_register(12'h03c, 32'h0);
-    read_register(12'h00c, 32'h0, AllBits, 1'b1);
+    read_register(12'h040, 32'h0, AllBits, 1'b1);
     read_register(12'hffc, 32'h0, AllBits, 1'b1);
 
     repeat (TailCycles) @(posedge clk);

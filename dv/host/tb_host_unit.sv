@@ -135,6 +135,7 @@ module tb_host_unit;
   localparam [11:0] ID = `TSR_REG_ID;
   localparam [11:0] MODE = `TSR_REG_MODE;
   localparam [11:0] BYPASS = `TSR_REG_BYPASS;
+  localparam [11:0] VERSION = `TSR_REG_VERSION;
   localparam [11:0] ALPHA0 = `TSR_REG_ALPHA0;
   localparam [11:0] ALPHA1 = `TSR_REG_ALPHA1;
   localparam [11:0] BETA0 = `TSR_REG_BETA0;
@@ -149,6 +150,7 @@ module tb_host_unit;
   localparam [11:0] IRQ_EN = `TSR_REG_IRQ_ENABLE;
 
   localparam [31:0] MODE_RESET = 32'h0108_473F;
+  localparam [31:0] RELEASE_1_0 = 32'h0000_0100;
   localparam [31:0] VALID = 32'h8000_0000;
 
   // Results
@@ -370,6 +372,7 @@ module tb_host_unit;
 
   task automatic test_reset_values();
     expect_read(ID, `TSR_ID_VALUE, "ID");
+    expect_read(VERSION, RELEASE_1_0, "VERSION");
     expect_read(MODE, MODE_RESET, "MODE reset");
     expect_read(BYPASS, 32'd31, "BYPASS reset");
     expect_read(ALPHA0, 32'd0, "ALPHA0 reset");
@@ -389,13 +392,13 @@ module tb_host_unit;
   endtask
 
   task automatic test_address_map();
-    apb_read(12'h00C, data, error);
-    check(error && data === 32'd0, "read of hole 0x00C");
     apb_read(12'h040, data, error);
     check(error && data === 32'd0, "read of 0x040");
+    apb_read(12'h04C, data, error);
+    check(error && data === 32'd0, "read of 0x04C");
     apb_read(12'hFFC, data, error);
     check(error && data === 32'd0, "read of 0xFFC");
-    apb_write(12'h00C, 32'hFFFF_FFFF, 4'hF, 1'b1, "write to hole 0x00C");
+    apb_write(12'h04C, 32'hFFFF_FFFF, 4'hF, 1'b1, "write to 0x04C");
     apb_write(12'h804, 32'h0000_0020, 4'hF, 1'b1, "write to 0x804");
     expect_read(MODE, MODE_RESET, "MODE after an aliased unmapped write");
 
@@ -406,6 +409,8 @@ module tb_host_unit;
     // Writes to read-only registers are ignored without error
     apb_write(ID, 32'h0, 4'hF, 1'b0, "write to ID");
     expect_read(ID, `TSR_ID_VALUE, "ID after write");
+    apb_write(VERSION, 32'hFFFF_FFFF, 4'hF, 1'b0, "write to VERSION");
+    expect_read(VERSION, RELEASE_1_0, "VERSION after write");
     apb_write(LEVEL, 32'hFFFF_FFFF, 4'hF, 1'b0, "write to LEVEL");
     expect_read(LEVEL, 32'd0, "LEVEL after write");
     apb_write(STATUS, 32'hFFFF_FFFF, 4'hF, 1'b0, "write to STATUS");

@@ -30,12 +30,16 @@ module tsr_apb_regs_sva (
 );
 
   // Offsets and values of the register table, kept apart from the design's own definitions
+  localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_MODE = 12'h004;
+  localparam [11:0] REG_VERSION = 12'h00C;
   localparam [11:0] REG_SUBMIT = 12'h028;
   localparam [11:0] REG_ABORT = 12'h02C;
   localparam [11:0] REG_STATUS = 12'h030;
   localparam [11:0] REG_IRQ_STATUS = 12'h038;
   localparam [11:0] REG_IRQ_ENABLE = 12'h03C;
+  localparam [31:0] ID_VALUE = 32'h5453_5231;
+  localparam [31:0] VERSION_VALUE = 32'h0000_0100;
   localparam [31:0] MODE_RESET = 32'h0108_473F;
   localparam [31:0] MODE_FIELDS = 32'h031F_773F;
   localparam [2:0] JOBS = 3'd4;
@@ -54,8 +58,8 @@ module tsr_apb_regs_sva (
   logic mapped;
   always_comb begin
     case (offset)
-      12'h000, 12'h004, 12'h008, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024, 12'h028,
-      12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C:
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024,
+      12'h028, 12'h02C, 12'h030, 12'h034, 12'h038, 12'h03C:
       mapped = 1'b1;
       default: mapped = 1'b0;
     endcase
@@ -138,6 +142,12 @@ module tsr_apb_regs_sva (
   a_unmapped_data :
   assert property (@(posedge clk) disable iff (!rst_n) read && !mapped |-> s_apb_prdata == 32'd0)
   else $error("read of unmapped offset %h returned %h", $sampled(offset), $sampled(s_apb_prdata));
+
+  a_identity_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && (offset == REG_ID || offset == REG_VERSION) |->
+      s_apb_prdata == ((offset == REG_ID) ? ID_VALUE : VERSION_VALUE))
+  else $error("identity register at %h read %h", $sampled(offset), $sampled(s_apb_prdata));
 
   a_mode_read :
   assert property (@(posedge clk) disable iff (!rst_n) read && offset == REG_MODE |-> s_apb_prdata == (mode_q & MODE_FIELDS))
