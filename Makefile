@@ -20,14 +20,16 @@ sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files}
 
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang test test-model test-units test-top test-top-verilator elab clean
+.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang lint-format lint-verible test test-model test-units test-top test-top-verilator elab clean
 
 all: ci
 
 ci: lint test elab formal mutants coverage
 
-# Lint: every shipped build through Verilator -Wall and slang
-lint: lint-verilator lint-slang
+# Lint: every shipped build through Verilator -Wall and slang, and every file of rtl/ through Verible
+RTL_SOURCES := $(sort $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv))
+
+lint: lint-verilator lint-slang lint-format lint-verible
 
 lint-verilator:
 	@for engines in $(SHIPPED_ENGINES); do \
@@ -41,6 +43,16 @@ lint-slang:
 	  echo "slang lint, ENGINES=$$engines"; \
 	  slang -q -f $(RTL_F) -f $(MACRO_F) --top $(TOP) -G ENGINES=$$engines || exit 1; \
 	done
+
+lint-format:
+	@echo "verible format check, $(words $(RTL_SOURCES)) files"
+	@status=0; for file in $(RTL_SOURCES); do \
+	  verible-verilog-format --verify $$file || status=1; \
+	done; exit $$status
+
+lint-verible:
+	@echo "verible lint, $(words $(RTL_SOURCES)) files"
+	@verible-verilog-lint --waiver_files rtl/lint/verible.rules $(RTL_SOURCES)
 
 # Tests: model, unit testbenches, top level in both simulators
 test: test-model test-units test-top test-top-verilator

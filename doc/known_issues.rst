@@ -12,7 +12,6 @@ aborted decode HI_USED              for a job aborted while decoding, the top-le
 input beat into the sample RAMs     an accepted beat reaches the pins of the sample RAM macros in the same cycle, about twelve logic levels after the 625 ps input delay. It meets timing in the routed top with one engine, but uses much of the input budget
 paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and m_axis_tready reaches the output's beat register through its shifter. rst_n gates four outputs as the interface requires. An integrator must budget these paths
 port drive and load                 the constraint files set no driving cell or load on the ports, so the port timing assumes ideal drivers and no load
-formatting                          the RTL is formatted with Verible, but no CI target checks it
 second DRC check                    make pnr passes a block on the router's own DRC report. OpenROAD's detailed-route DRC check, run once by hand on the final layouts, reported 166 violations on the frame store and 31 on tsr_alg_lane, single nets spread over the die, which were not investigated
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 buffer of a dropped frame           the interface lets a frame dropped for an aborted job hold a sample buffer until the job leaves the queue, and the testbench's input-stall check allows that, while the design holds none. A design that held the buffer too long within that rule would pass

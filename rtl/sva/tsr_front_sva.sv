@@ -54,8 +54,8 @@ module tsr_front_sva #(
   end
 
   // LRB keys (|R_in|, 6j+b) strictly increase over the first p entries
-  function automatic lrb_sorted(input [PMAX*POS_W-1:0] pos, input [PMAX*MAG_W-1:0] mag,
-                                input [2:0] p);
+  function automatic lrb_sorted(input logic [PMAX*POS_W-1:0] pos, input logic [PMAX*MAG_W-1:0] mag,
+                                input logic [2:0] p);
     integer q;
     begin
       lrb_sorted = 1'b1;

@@ -93,7 +93,8 @@ module tsr_apb_regs_sva (
   logic abort_q;
 
   wire [3:0] cause_set = {submit && !mode_legal, len_err_event, submit && queue_full, 1'b0};
-  wire [3:0] cause_clear = (write && offset == REG_IRQ_STATUS && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
+  wire [3:0] cause_clear =
+      (write && offset == REG_IRQ_STATUS && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
   wire [3:0] causes = {sticky_q[3:1], stat_level != 4'd0};
 
   always_ff @(posedge clk) begin
@@ -150,7 +151,8 @@ module tsr_apb_regs_sva (
   else $error("identity register at %h read %h", $sampled(offset), $sampled(s_apb_prdata));
 
   a_mode_read :
-  assert property (@(posedge clk) disable iff (!rst_n) read && offset == REG_MODE |-> s_apb_prdata == (mode_q & MODE_FIELDS))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && offset == REG_MODE |-> s_apb_prdata == (mode_q & MODE_FIELDS))
   else $error("MODE read %h, expected %h", $sampled(s_apb_prdata), $sampled(mode_q) & MODE_FIELDS);
 
   a_irq_registers_read :

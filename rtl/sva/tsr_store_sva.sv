@@ -149,11 +149,13 @@ module tsr_input_sva (
 
   a_write_once_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[0] |-> (written_row0 < n) && (written_col0 < n) && !written_reg[written_row0][written_col0]);
+    smp_wr_en[0] |-> (written_row0 < n) && (written_col0 < n) &&
+      !written_reg[written_row0][written_col0]);
 
   a_write_once_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[1] |-> (written_row1 < n) && (written_col1 < n) && !written_reg[written_row1][written_col1] &&
+    smp_wr_en[1] |-> (written_row1 < n) && (written_col1 < n) &&
+      !written_reg[written_row1][written_col1] &&
       ({written_row1, written_col1} != {written_row0, written_col0}));
 
   a_write_half :
@@ -163,11 +165,13 @@ module tsr_input_sva (
   // Frame end
   a_frame_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_done && !dropped |-> (row_after == n) && (col_after == 6'd0) && (written_count == 13'(n) * 13'(n)));
+    load_done && !dropped |-> (row_after == n) && (col_after == 6'd0) &&
+      (written_count == 13'(n) * 13'(n)));
 
   a_dropped_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    load_done && dropped |-> (row_after == 6'd0) && (col_after == 6'd0) && (written_count == 13'd0));
+    load_done && dropped |-> (row_after == 6'd0) && (col_after == 6'd0) &&
+      (written_count == 13'd0));
 
   a_done_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |-> in_frame);
@@ -234,7 +238,8 @@ module tsr_frame_store_sva #(
   localparam GROUP_SHIFT = (E == 4) ? 2 : (E == 2) ? 1 : 0;
 
   // Engines that touch each bank in this cycle
-  function automatic int bank_users(input [E*2-1:0] bank, input [E-1:0] active, input [1:0] b);
+  function automatic int bank_users(input logic [E*2-1:0] bank, input logic [E-1:0] active,
+                                    input logic [1:0] b);
     int count;
     count = 0;
     for (int e = 0; e < E; e++) begin
@@ -243,7 +248,7 @@ module tsr_frame_store_sva #(
     return count;
   endfunction
 
-  function automatic bit same_sym(input [E*6-1:0] sym, input [E-1:0] active);
+  function automatic bit same_sym(input logic [E*6-1:0] sym, input logic [E-1:0] active);
     bit same;
     int first;
     same  = 1'b1;
@@ -302,7 +307,8 @@ module tsr_frame_store_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) same_sym(eng_wr_sym, eng_wr_valid));
 
   // Reference model of the accesses the contract asks for
-  function automatic [ADDR_W-1:0] element_addr(input cols, input [5:0] word, input [5:0] sym);
+  function automatic [ADDR_W-1:0] element_addr(input logic cols, input logic [5:0] word,
+                                               input logic [5:0] sym);
     return cols ? ADDR_W'(sym) * 16 + ADDR_W'(word >> 2) : ADDR_W'(word) * 16 + ADDR_W'(sym >> 2);
   endfunction
 
