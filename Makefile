@@ -120,10 +120,10 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS)); \
 	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
-# Gate-level simulation of the synthesized netlist: reset from X and one top-level case (see dv/gate)
+# Gate-level simulation of the synthesized netlist: reset from X and five top-level cases (see dv/gate)
 GATESIM_DIR := $(BUILD)/gatesim
 GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
-GATESIM_CASES ?= p4_n63_r7
+GATESIM_CASES ?= p4_n63_r7 p5_n63_r5 p3_back_to_back_dr2 p3_bypass p3_abort_load
 SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) syn/tsr_top.sdc
 
 $(GATESIM_NETLIST): $(SYNTH_SOURCES)

@@ -69,7 +69,7 @@ The init_random_* cases start the block from random register contents instead of
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. One top-level case (p4_n63_r7 by default) then runs through tb_top against the model. The gate build leaves out the bound checkers and the testbench's probes of RTL internals, so cases with aborts, or with events timed on internal counts, do not run there. dv/gate/README.rst gives the details.
+``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. Five top-level cases then run through tb_top against the model: p4_n63_r7, p5_n63_r5, p3_back_to_back_dr2, p3_bypass and p3_abort_load. The gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort there marks the job and state that the case expects, so its outcome is checked at the ports only, and cases whose events are timed on internal counts do not run there. dv/gate/README.rst gives the details.
 
 Formal proofs
 -------------

@@ -17,7 +17,7 @@ TOP_HEADER = re.compile(r"^module tsr_top\b")
 WRAPPER = "dv/gate/tsr_top_gate.v"
 RESET_TEST = "reset_x"
 RESET_FILES = ["dv/macros.f", "dv/gate/tb_reset_x.f"]
-TOP_FILES = ["dv/macros.f", "dv/tb/tb.f"]
+TOP_FILES = ["dv/macros.f", "dv/tb/tb.f", "dv/gate/tb_gate_top.f"]
 
 
 def fill(template, filelist_opt, file_lists, top, seed, plusargs):
