@@ -12,6 +12,7 @@ PYTHON ?= python3
 RTL_F := rtl/tsr.f
 MACRO_F := dv/macros.f
 MACRO_MODELS := $(wildcard dv/macros/*.v)
+SDC := syn/tsr.sdc
 TOP := tsr_top
 SHIPPED_ENGINES := 4 1
 
@@ -96,7 +97,7 @@ elab:
 # Synthesis of the full design at 480 MHz, slow corner
 synth:
 	@mkdir -p $(SYNTH_DIR)
-	$(call SYNTH_RUN,$(TOP),$(RTL_F),syn/tsr_top.sdc,$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(call SYNTH_REPORT,$(SYNTH_DIR)/synth.log)
 
 clean:
@@ -107,12 +108,19 @@ PNR_UNITS ?= tsr_input tsr_apb_regs tsr_status_fifo tsr_scheduler tsr_output tsr
   tsr_job_queue tsr_alg_lane tsr_frame_store tsr_pattern_syn tsr_soft_out tsr_xsyn_acc tsr_cand_select tsr_word_buf tsr_engine \
   tsr_top
 
+# Hold slack that every routed block must keep at both corners, in ps
+PNR_HOLD_REQUIRED := 20
+
+# The final rule check of each layout runs in the open OpenROAD (pnr/README.rst)
+PNR_DRC_EXE := $(shell command -v openroad)
+
 # The frame store is laid out at a lower utilization that leaves room for its RAM macros (see pnr/README.rst)
 pnr-tsr_frame_store: PNR_FLOW_ARGS := CORE_UTILIZATION=25
 
-# The top is laid out with one engine, with room for the frame store's RAM macros (see pnr/README.rst)
+# The top is laid out with one engine, with room for the frame store's RAM macros, and its hold is
+# repaired to 40 ps because its routing took 11 ps of the 30 ps margin of the other blocks (see pnr/README.rst)
 pnr-tsr_top: PNR_PARAMS := ENGINES=1
-pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30
+pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
 
 .PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
@@ -124,11 +132,11 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 GATESIM_DIR := $(BUILD)/gatesim
 GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
 GATESIM_CASES ?= p4_n63_r7 p5_n63_r5 p3_back_to_back_dr2 p3_bypass p3_abort_load
-SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) syn/tsr_top.sdc
+SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 
 $(GATESIM_NETLIST): $(SYNTH_SOURCES)
 	@mkdir -p $(@D)
-	$(call SYNTH_RUN,$(TOP),$(RTL_F),syn/tsr_top.sdc,$@,ENGINES=4) > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
+	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$@,ENGINES=4) > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
 
 # A synthesis failure leaves no netlist, and the runner then fails every run.
 .PHONY: gatesim

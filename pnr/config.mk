@@ -10,7 +10,7 @@ endif
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
-export SDC_FILE = $(PNR_CONFIG_DIR)constraint.sdc
+export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)../syn/tsr.sdc)
 
 # RAM macros of the frame store, in the platform's views
 PNR_MACROS = fakeram7_256x32 fakeram_512x8 fakeregfile_128x64
@@ -35,9 +35,10 @@ ifneq ($(filter $(DESIGN_NAME),$(PNR_REGISTER_FILE_BLOCKS)),)
 export PRE_DETAIL_ROUTE_TCL = $(PNR_CONFIG_DIR)frame_store_pin_access.tcl
 endif
 
-# Hold is repaired with a margin that covers the change from global to detailed routing
-export HOLD_SLACK_MARGIN ?= 20
+# Hold is repaired to 30 ps, so that the routed block keeps the 20 ps that make pnr asks for after
+# detailed routing, which took up to 8 ps of hold at the fast corner
+export HOLD_SLACK_MARGIN ?= 30
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 
-# Slack per corner and unrouted nets, read by make pnr
+# Slack per corner, port slack and unrouted nets, read by make pnr
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_report.tcl
