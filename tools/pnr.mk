@@ -12,17 +12,24 @@ pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 
 # $(1) unit, $(2) its work folder
 PNR_SYNTH = gatesyn --top $(1) $(foreach l,$(PNR_LIBS),--lib $(l)) \
-  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc pnr/constraint.sdc --same-polarity \
+  $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc $(SDC) --same-polarity \
   $(foreach g,$(PNR_PARAMS),-G $(g)) --threads $(PNR_CORES) --stages $(2)/eq/in/stages -o $(2)/$(1).v -f $(RTL_F)
 
 # The flow takes the netlist as it is; -o keeps its own synthesis from running again
 PNR_LAYOUT = mkdir -p $(call pnr_results,$(1)) && \
   cp $(2)/$(1).v $(call pnr_results,$(1))/1_2_yosys.v && \
-  cp pnr/constraint.sdc $(call pnr_results,$(1))/1_2_yosys.sdc && \
+  cp $(SDC) $(call pnr_results,$(1))/1_2_yosys.sdc && \
   env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath pnr/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(2) \
     SYNTH_NETLIST_FILES=$(2)/$(1).v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) \
-    -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
+    PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) -o $(call pnr_results,$(1))/1_2_yosys.v -o $(call pnr_results,$(1))/1_2_yosys.sdc finish
+
+# Rule check of the final layout by PNR_DRC_EXE, in the flow's own settings; run's exit code is lost in
+# its tee, so the verdict reads the count file that the check writes last
+PNR_DRC = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath pnr/config.mk) DESIGN_NAME=$(1) WORK_HOME=$(2) \
+    SYNTH_NETLIST_FILES=$(2)/$(1).v OPENROAD_EXE=$(PNR_DRC_EXE) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) \
+    RUN_SCRIPT=$(abspath pnr/final_drc.tcl) RUN_LOG_NAME_STEM=6_final_drc run
 
 # Reference from the RTL, the routed netlist beside it, and the job; eqcheck wants its inputs one folder down
 PNR_EQ_REF = gatesyn ref --top $(1) $(foreach l,$(ASAP7_MACRO_LIBS),--lib $(l)) $(foreach g,$(PNR_PARAMS),-G $(g)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
@@ -56,10 +63,12 @@ pnr-%:
 	@$(call pnr_step,synth,$(call pnr_work,$*),$(call PNR_SYNTH,$*,$(call pnr_work,$*)))
 	@if $(call pnr_passed,synth,$(call pnr_work,$*)); then \
 	  $(call pnr_step,layout,$(call pnr_work,$*),$(call PNR_LAYOUT,$*,$(call pnr_work,$*))); fi
+	@if $(call pnr_passed,layout,$(call pnr_work,$*)); then \
+	  $(call pnr_step,drc,$(call pnr_work,$*),$(call PNR_DRC,$*,$(call pnr_work,$*))); fi
 	@$(call pnr_step,eq_ref,$(call pnr_work,$*),$(call PNR_EQ_REF,$*,$(call pnr_work,$*)))
 	@if $(call pnr_passed,layout,$(call pnr_work,$*)) && $(call pnr_passed,eq_ref,$(call pnr_work,$*)); then \
 	  $(call pnr_step,eq,$(call pnr_work,$*),$(call PNR_EQ_JOB,$*,$(call pnr_work,$*)) && $(call PNR_EQ,$*,$(call pnr_work,$*))); fi
-	@$(PYTHON) tools/pnr_result.py $* $(call pnr_work,$*) $(call pnr_results,$*) $(call pnr_work,$*)/reports/asap7/$*/base \
+	@$(PYTHON) tools/pnr_result.py $* $(call pnr_work,$*) $(call pnr_results,$*) $(call pnr_work,$*)/reports/asap7/$*/base $(PNR_HOLD_REQUIRED) \
 	  > $(call pnr_work,$*)/result.txt; cat $(call pnr_work,$*)/result.txt
 
 comma := ,
