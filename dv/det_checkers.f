@@ -1,4 +1,5 @@
-rtl/sva/tsr_det_host_sva.sv
+rtl/sva/tsr_det_apb_regs_sva.sv
+rtl/sva/tsr_det_fifo_sva.sv
 rtl/sva/tsr_det_input_sva.sv
 rtl/sva/tsr_det_ring_sva.sv
 rtl/sva/tsr_det_equalizer_sva.sv

@@ -189,7 +189,8 @@ module tsr_det_apb_regs (
       end
       for (i = 0; i < WEIGHT_REGS; i = i + 1) begin
         if (sel_write[SEL_WEIGHT1+i]) begin
-          weight_reg[i] <= ((weight_reg[i] & ~strb_mask) | (s_apb_pwdata & strb_mask)) & WEIGHT_MASK;
+          weight_reg[i] <= ((weight_reg[i] & ~strb_mask) | (s_apb_pwdata & strb_mask)) &
+              WEIGHT_MASK;
         end
       end
     end

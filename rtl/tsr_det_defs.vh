@@ -81,9 +81,9 @@
 
 // Equalizer tap f(a, b) at index 5 (a + 2) + (b + 2); target tap h(a, b) at 3 (a + 1) + (b + 1);
 // weight of stage s (1 to 3) at index s - 1
-`define TSR_DET_EQ_TAP(mode, i) mode[`TSR_DET_MODE_EQ_LSB+(i)*`TSR_DET_EQ_TAP_W+:`TSR_DET_EQ_TAP_W]
-`define TSR_DET_TGT_TAP(mode, j) mode[`TSR_DET_MODE_TGT_LSB+(j)*`TSR_DET_TGT_TAP_W+:`TSR_DET_TGT_TAP_W]
-`define TSR_DET_WEIGHT(mode, s) mode[`TSR_DET_MODE_WEIGHT_LSB+(s)*`TSR_DET_WEIGHT_W+:`TSR_DET_WEIGHT_W]
+`define TSR_DET_EQ_TAP(m, i) m[`TSR_DET_MODE_EQ_LSB+(i)*`TSR_DET_EQ_TAP_W+:`TSR_DET_EQ_TAP_W]
+`define TSR_DET_TGT_TAP(m, j) m[`TSR_DET_MODE_TGT_LSB+(j)*`TSR_DET_TGT_TAP_W+:`TSR_DET_TGT_TAP_W]
+`define TSR_DET_WEIGHT(m, s) m[`TSR_DET_MODE_WEIGHT_LSB+(s)*`TSR_DET_WEIGHT_W+:`TSR_DET_WEIGHT_W]
 
 // Jobs and status
 `define TSR_DET_TAG_W 8

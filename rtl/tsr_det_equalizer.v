@@ -466,7 +466,8 @@ module tsr_det_equalizer (
 
       wire [ACC_W-SHIFT-1:0] scaled = acc_reg[ACC_W-1:SHIFT];
       wire [SHIFT-1:0] unused_fraction = acc_reg[SHIFT-1:0];
-      wire fits = (scaled[ACC_W-SHIFT-1:Z_W-1] == {(ACC_W - SHIFT - Z_W + 1) {scaled[ACC_W-SHIFT-1]}});
+      wire fits =
+          (scaled[ACC_W-SHIFT-1:Z_W-1] == {(ACC_W - SHIFT - Z_W + 1) {scaled[ACC_W-SHIFT-1]}});
       wire [Z_W-1:0] z_sat = fits ? scaled[Z_W-1:0] :
           {scaled[ACC_W-SHIFT-1], {(Z_W - 1) {~scaled[ACC_W-SHIFT-1]}}};
 

@@ -31,7 +31,8 @@ module tsr_det_fifo #(
   wire pop_do = pop && (count_reg != {COUNT_W{1'b0}});
 
   // Pointers wrap at DEPTH, which need not be a power of two
-  wire [PTR_W-1:0] write_ptr_inc = (write_ptr_reg == LAST_PTR) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
+  wire [PTR_W-1:0] write_ptr_inc =
+      (write_ptr_reg == LAST_PTR) ? {PTR_W{1'b0}} : write_ptr_reg + 1'b1;
   wire [PTR_W-1:0] read_ptr_inc = (read_ptr_reg == LAST_PTR) ? {PTR_W{1'b0}} : read_ptr_reg + 1'b1;
 
   always @(posedge clk) begin

@@ -519,6 +519,8 @@ module tsr_det_output (
   assign m_axis_tlast = out_last_reg;
   assign m_axis_tuser = out_user_reg;
 
-  wire unused_signals = &{1'b0, group_full, group_count, start_mode, start_last_col[2:0], product[3:0]};
+  wire unused_signals = &{
+    1'b0, group_full, group_count, start_mode, start_last_col[2:0], product[3:0]
+  };
 
 endmodule

@@ -409,8 +409,8 @@ module tsr_det_row_det (
   wire signed [SUM_W-1:0] high_wide = {
     {(SUM_W - PROD_W) {product_high_reg[PROD_W-1]}}, product_high_reg
   };
-  wire signed [SUM_W-1:0] weighted = low_wide + (mid_wide <<< PART_W) + (high_wide <<< (2 * PART_W)) +
-      ROUND;
+  wire signed [SUM_W-1:0] weighted =
+      low_wide + (mid_wide <<< PART_W) + (high_wide <<< (2 * PART_W)) + ROUND;
   wire [Q_W-1:0] quotient = weighted[SUM_W-1:SHIFT];
   wire unused_fraction = &{1'b0, weighted[SHIFT-1:0]};
   wire q_negative = quotient[Q_W-1];

@@ -246,7 +246,8 @@ module tsr_det_seq (
           eq_raw_hit[0] = 1'b1;
           eq_raw_slots[0+:2] = i[1:0];
         end
-        if (raw_stripe_reg[i*STRIPE_W+:STRIPE_W] == cursor_stripe_reg[UNIT_EQ*STRIPE_W+:STRIPE_W]) begin
+        if (raw_stripe_reg[i*STRIPE_W+:STRIPE_W] ==
+            cursor_stripe_reg[UNIT_EQ*STRIPE_W+:STRIPE_W]) begin
           eq_raw_hit[1] = 1'b1;
           eq_raw_slots[2+:2] = i[1:0];
         end
@@ -647,7 +648,8 @@ module tsr_det_seq (
     // LLR rings: written by their stage, released by the next stage or the output
     for (j = 0; j < STAGES; j = j + 1) begin
       for (i = 0; i < LLR_SLOTS; i = i + 1) begin
-        if (stage_start[j] && stage_wr_slot_reg[j*LLR_SLOT_W+:LLR_SLOT_W] == i[LLR_SLOT_W-1:0]) begin
+        if (stage_start[j] &&
+            stage_wr_slot_reg[j*LLR_SLOT_W+:LLR_SLOT_W] == i[LLR_SLOT_W-1:0]) begin
           llr_state_next[(j*LLR_SLOTS+i)*2+:2] = SLOT_WRITING;
         end
         if (stage_wr_done[j] && stage_wr_head[j*STAGE_WR_W+:STAGE_WR_W] == i[LLR_SLOT_W-1:0]) begin
@@ -720,7 +722,8 @@ module tsr_det_seq (
     end
     for (j = 0; j < STAGES; j = j + 1) begin
       for (i = 0; i < LLR_SLOTS; i = i + 1) begin
-        if (stage_start[j] && stage_wr_slot_reg[j*LLR_SLOT_W+:LLR_SLOT_W] == i[LLR_SLOT_W-1:0]) begin
+        if (stage_start[j] &&
+            stage_wr_slot_reg[j*LLR_SLOT_W+:LLR_SLOT_W] == i[LLR_SLOT_W-1:0]) begin
           llr_ctx_reg[j*LLR_SLOTS+i] <= cursor_ctx[j+1];
           llr_stripe_reg[(j*LLR_SLOTS+i)*STRIPE_W+:STRIPE_W] <=
               cursor_stripe_reg[(j+1)*STRIPE_W+:STRIPE_W];

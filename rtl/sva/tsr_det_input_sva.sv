@@ -117,11 +117,13 @@ module tsr_det_input_sva (
   end
 
   a_stripe_after_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) stripe_done |-> writes_q == stripe_writes && writes_now == 2'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stripe_done |-> writes_q == stripe_writes && writes_now == 2'd0)
   else $error("stripe %0d done after %0d writes, expected %0d", stripe_q, writes_q, stripe_writes);
 
   a_writes_inside_page :
-  assert property (@(posedge clk) disable iff (!rst_n) (raw_wr_en != 2'd0) |-> page_started_q || page_open)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (raw_wr_en != 2'd0) |-> page_started_q || page_open)
   else $error("raw ring write outside a page");
 
   a_stripe_inside_page :
@@ -134,7 +136,8 @@ module tsr_det_input_sva (
 
   // The deferred tail word never meets a write to its own bank
   a_tail_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) raw_wr_en == 2'b11 |-> raw_wr_bank[5:3] != raw_wr_bank[2:0])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      raw_wr_en == 2'b11 |-> raw_wr_bank[5:3] != raw_wr_bank[2:0])
   else $error("both raw write ports on bank %0d", raw_wr_bank[2:0]);
 
   a_tail_follows_row :

@@ -58,7 +58,8 @@ module tsr_det_output_sva (
   else $error("output beat dropped or changed before it was taken");
 
   a_top_bits_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tdata[63:60] == 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tdata[63:60] == 4'd0)
   else $error("bits 63:60 of an output beat set");
 
   // First beat after a last one
@@ -69,7 +70,8 @@ module tsr_det_output_sva (
   end
 
   a_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> m_axis_tuser == after_last_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid |-> m_axis_tuser == after_last_q)
   else $error("tuser %b on a beat, expected %b", m_axis_tuser, after_last_q);
 
   // Status
@@ -86,7 +88,8 @@ module tsr_det_output_sva (
   else $error("page done before the input closed it");
 
   a_last_after_close :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && m_axis_tlast |-> ctx_closed[out_ctx_reg])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tlast |-> ctx_closed[out_ctx_reg])
   else $error("last beat offered before its page was closed");
 
   // Stripe handshake and ring reads

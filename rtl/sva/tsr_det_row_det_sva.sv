@@ -44,7 +44,8 @@ module tsr_det_row_det_sva #(
   end
 
   a_row_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_last |=> in_valid && !in_first)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_last |=> in_valid && !in_first)
   else $error("row detector input has a gap or a new row inside a row");
 
   a_row_starts_first :

@@ -308,7 +308,8 @@ module tsr_det_seq_sva (
       end
     end
     for (int s = 0; s < 8; s++) begin
-      if (z_state[s*2+:2] != FREE && z_state_next[s*2+:2] == FREE && holds[1][s] != releases[1][s]) begin
+      if (z_state[s*2+:2] != FREE && z_state_next[s*2+:2] == FREE &&
+          holds[1][s] != releases[1][s]) begin
         freed_while_held = 1'b1;
       end
     end

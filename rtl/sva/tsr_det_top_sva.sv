@@ -147,7 +147,8 @@ module tsr_det_top_sva (
       wire reads = z_rd_en[s] || (s > 0 && |next_rd_en[(s>0?s-1 : 0)*3+:3]);
 
       a_stage_reads_started :
-      assert property (@(posedge clk) disable iff (!rst_n) reads |-> rd_open[s+1] + stage_start[s] > 0)
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reads |-> rd_open[s+1] + stage_start[s] > 0)
       else $error("stage %0d reads a ring with no stripe started", s + 1);
 
       a_stage_writes_started :

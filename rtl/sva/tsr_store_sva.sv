@@ -92,7 +92,8 @@ module tsr_input_sva (
 
   a_take_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take_reg |-> held_reg && !frame_reg && (state_reg == ST_IDLE) && job_valid && (fill_free || job_marked));
+    take_reg |-> held_reg && !frame_reg && (state_reg == ST_IDLE) && job_valid &&
+      (fill_free || job_marked));
 
   // The held beat opens the next frame no earlier than a beat at the port could
   a_take_after_idle :
@@ -196,7 +197,8 @@ module tsr_input_sva (
 
   // Every write lands on the next element in order, once, inside the frame
   a_write_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) (|smp_wr_en) |-> write_frame && !write_dropped);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|smp_wr_en) |-> write_frame && !write_dropped);
 
   a_write_first :
   assert property (@(posedge clk) disable iff (!rst_n)

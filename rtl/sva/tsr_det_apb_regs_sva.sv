@@ -1,8 +1,6 @@
 `include "tsr_det_defs.vh"
 
-// Checkers of the read detector's registers and small queues, bound at the end of the file
-
-// Both checkers and their binds are kept together in this one file.
+// Checkers of the read detector's registers, job queue and status FIFO, bound at the end of the file
 /* verilator lint_off DECLFILENAME */
 
 module tsr_det_apb_regs_sva (
@@ -94,7 +92,8 @@ module tsr_det_apb_regs_sva (
   logic [3:0] sticky_q;
   logic [3:0] enable_q;
   wire [3:0] cause_set = {submit && !mode_legal, len_err_event, submit && queue_full, 1'b0};
-  wire [3:0] cause_clear = (write && offset == REG_IRQ_ST && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
+  wire [3:0] cause_clear =
+      (write && offset == REG_IRQ_ST && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
   wire [3:0] causes = {sticky_q[3:1], status_count != 3'd0};
 
   always_ff @(posedge clk) begin
@@ -134,7 +133,8 @@ module tsr_det_apb_regs_sva (
   else $error("read of unmapped offset %h returned %h", offset, s_apb_prdata);
 
   a_submit_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) read && offset == REG_SUBMIT |-> s_apb_prdata == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read && offset == REG_SUBMIT |-> s_apb_prdata == 32'd0)
   else $error("SUBMIT read %h", s_apb_prdata);
 
   a_level_read :
@@ -191,7 +191,8 @@ module tsr_det_apb_regs_sva (
   else $error("STATUS read with wrong pop, VALID or data");
 
   a_status_pop_source :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && status_pop |-> read && offset == REG_STATUS)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && status_pop |-> read && offset == REG_STATUS)
   else $error("status pop without a STATUS read");
 
   a_status_full :
@@ -209,47 +210,6 @@ module tsr_det_apb_regs_sva (
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(causes & enable_q))
   else $error("irq %b, causes %b, enables %b", $sampled(irq), $sampled(causes), $sampled(enable_q));
-
-endmodule
-
-module tsr_det_fifo_sva #(
-    parameter DEPTH   = 4,
-    parameter COUNT_W = 3
-) (
-    input clk,
-    input rst_n,
-
-    input               push,
-    input               full,
-    input               pop,
-    input               empty,
-    input [COUNT_W-1:0] count
-);
-
-  localparam [COUNT_W-1:0] LAST = DEPTH;
-
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !full)
-  else $error("push into a full queue of %0d", DEPTH);
-
-  a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
-  else $error("pop of an empty queue");
-
-  a_flags :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (count <= LAST) && (full == (count == LAST)) && (empty == (count == '0)))
-  else $error("queue count %0d, full %b, empty %b", count, full, empty);
-
-  a_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(
-      count
-  ) + COUNT_W'($past(
-      push && !full
-  )) - COUNT_W'($past(
-      pop && !empty
-  )))
-  else $error("queue count %0d after push and pop", count);
 
 endmodule
 
@@ -276,18 +236,3 @@ bind tsr_det_apb_regs tsr_det_apb_regs_sva u_apb_regs_sva (
     .len_err_event(len_err_event),
     .irq(irq)
 );
-
-bind tsr_det_fifo tsr_det_fifo_sva #(
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
-) u_fifo_sva (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .push (push),
-    .full (full),
-    .pop  (pop),
-    .empty(empty),
-    .count(count)
-);
-
-/* verilator lint_on DECLFILENAME */
