@@ -109,7 +109,7 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(call SYNTH_REPORT,$(SYNTH_DIR)/synth.log)
-	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),syn/$(DET_TOP).sdc,$(SYNTH_DIR)/$(DET_TOP).v,) > $(SYNTH_DIR)/det_synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/det_synth.log; exit 1; }
+	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),$(SDC),$(SYNTH_DIR)/$(DET_TOP).v,) > $(SYNTH_DIR)/det_synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/det_synth.log; exit 1; }
 	@$(call SYNTH_REPORT,$(SYNTH_DIR)/det_synth.log)
 
 clean:
