@@ -20,4 +20,8 @@ detector mutant M36 survives        M36 sets the idle value of the APB decode's 
 detector input and output stalls    the read detector's testbench checks every output beat, status word and stage LLR, but not that s_axis_tready is low only for the reasons the interface allows or that the output inserts no idle cycle inside a page. Only the throughput case bounds them, as cycles a page
 detector channel across a reset     at a block reset the testbench's read channel drops its beat and goes on with the next phase's pages, led by beats without tuser. A channel that holds a page's first beat through the reset, and the pairing of that beat with a job after it, is not tested
 detector ring proof bounded         the formal proof of the detector's ring slots runs 21 cycles from reset on a reduced configuration (four z slots and four in each LLR ring, pages of up to 32 rows). A stage started without a free LLR slot was not caught within that bound, and unit-internal bank freedom (the equalizer's two rows in one bank) is checked only in simulation
+detector layout and gate level      make pnr and make gatesim do not yet take the read detector: its units and top have not been laid out, proved equal after layout or simulated as a netlist. make synth times the whole detector at 480 MHz
+detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
+detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
+CI time                             make ci takes longer than the ten minutes aimed at, mostly in the mutants and coverage of both blocks
 ==================================  ==============================================================
