@@ -94,7 +94,7 @@ An exclusion names a file, a line or range and the reason, one per line in dv/co
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
+The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit. That run came before the input's write register and held beat and the output's register slice, so the rows of tsr_input.v and tsr_output.v and the totals describe the earlier RTL, and make coverage has not been run since.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -167,11 +167,11 @@ tuser_closes_loading, tuser_closes_full   a tuser beat closes a frame while load
 held_beat_waits                           a held tuser beat waits while no job waits for a frame             err_tlast_missing
 load_decode_output_overlap                a frame loads while one decodes and one is sent                    p3_back_to_back_dr2
 output_stall_long                         m_axis_tready low for more than 1,000 cycles with a beat waiting   host_status_full, abort_states
-output_slice_full                         a beat waits in the output's skid entry with m_axis_tready low     out_ready_frame_hold, out_ready_toggle
+output_slice_full                         a beat waits in the output's skid entry with m_axis_tready low     out_ready_frame_hold
 output_slice_drains                       beats leave in consecutive cycles while the skid entry empties     out_ready_frame_hold
 reset_while_loading                       reset with a frame open on the input                               reset_loading
 reset_while_decoding                      reset with a frame decoding                                        reset_decoding
 reset_while_outputting                    reset with a frame being sent                                      reset_outputting
 ========================================  =================================================================  ======================================================
 
-Every point was hit in the run above. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
