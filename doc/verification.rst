@@ -96,7 +96,7 @@ An exclusion names a file, a line or range and the reason, one per line in dv/co
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the two exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit.
+The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit. That run came before the input's write register and held beat and the output's register slice, so the rows of tsr_input.v and tsr_output.v and the totals describe the earlier RTL, and make coverage has not been run since.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -167,21 +167,13 @@ tuser_closes_loading, tuser_closes_full   a tuser beat closes a frame while load
 held_beat_waits                           a held tuser beat waits while no job waits for a frame             err_tlast_missing
 load_decode_output_overlap                a frame loads while one decodes and one is sent                    p3_back_to_back_dr2
 output_stall_long                         m_axis_tready low for more than 1,000 cycles with a beat waiting   host_status_full, abort_states
-output_slice_full                         a beat waits in the output's skid entry with m_axis_tready low     out_ready_frame_hold, out_ready_toggle
+output_slice_full                         a beat waits in the output's skid entry with m_axis_tready low     out_ready_frame_hold
 output_slice_drains                       beats leave in consecutive cycles while the skid entry empties     out_ready_frame_hold
 reset_while_loading                       reset with a frame open on the input                               reset_loading
 reset_while_decoding                      reset with a frame decoding                                        reset_decoding
 reset_while_outputting                    reset with a frame being sent                                      reset_outputting
 ========================================  =================================================================  ======================================================
 
-Every point was hit in the run above. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
-
-Read detector
--------------
-
-The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
-
-=================  ==================================================  ============================================
 level              what it checks                                      expected values
 =================  ==================================================  ============================================
 model tests        channel, equalizer, estimates, row detector and     the floating-point detector, hand-worked
@@ -241,3 +233,12 @@ The read detector's rows of "Mutants" (M31 to M54) are 24 faults drawn with ``--
 In the last run of these rows 21 were killed, two are waived as equivalent at the ports (M50 and M52, each with its reason in the table), and M36 survived. M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol, but it has no equivalence proof yet and the detector share has no waiver left, so ``make mutants`` fails on it (see "Known issues"). On two cores the detector rows took 30 minutes, most of it in the three rows that pass every top-level case.
 
 The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
+=======
+Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+
+Read detector
+-------------
+
+The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
+
+=================  ==================================================  =====================================
