@@ -16,6 +16,7 @@ second DRC check                    make pnr passes a block on the router's own 
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
+status beat after a full queue      the interface says that after a STATUS read of a full status queue the waiting status beat can transfer from the next cycle. A reading of the output found it offered one cycle later. No test checks that cycle, and the sentence or the design is still to be corrected
 detector mutant M36 survives        M36 sets the idle value of the APB decode's unmapped flag to one. It survives every detector case and is equivalent under the APB protocol, because every access phase follows a setup phase that loads the flag, but no equivalence proof was made, so make mutants fails on it
 detector input and output stalls    the read detector's testbench checks every output beat, status word and stage LLR, but not that s_axis_tready is low only for the reasons the interface allows or that the output inserts no idle cycle inside a page. Only the throughput case bounds them, as cycles a page
 detector channel across a reset     at a block reset the testbench's read channel drops its beat and goes on with the next phase's pages, led by beats without tuser. A channel that holds a page's first beat through the reset, and the pairing of that beat with a job after it, is not tested
