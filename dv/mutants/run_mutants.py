@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -17,6 +18,7 @@ import run_units  # noqa: E402
 
 TABLE = ROOT / "dv" / "mutants" / "mutants.rst"
 BUILD = ROOT / "build" / "mutants"
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
 TABLE_DIRECTIVE = ".. list-table:: Mutants"
 COLUMNS = ["id", "file", "line", "old text", "new text", "test", "waiver"]
 MAX_WAIVERS = 2
@@ -213,6 +215,51 @@ def units_of(test_names):
     return [by_name[name] for name in test_names]
 
 
+# Equivalence proofs
+
+def proof_of(test_names):
+    """The .sby file of a row whose test is one equivalence proof, or None."""
+    if len(test_names) != 1:
+        return None
+    sby = EQUIV / f"{test_names[0]}.sby"
+    return sby if sby.exists() else None
+
+
+def run_proof(sby, copy, folder, timeout):
+    """Proves the mutated copy equal to rtl/ with every task of the .sby: (state, detail)."""
+    work = folder / sby.stem
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(EQUIV, work)
+    shutil.copytree(ROOT / "rtl", work / "gold")
+
+    # The copy's modules take a _mutant suffix so that both designs elaborate side by side
+    names = set()
+    for path in copy.glob("*.v"):
+        names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(), re.MULTILINE))
+    pattern = re.compile(r"\b(" + "|".join(sorted(names)) + r")\b")
+    (work / "mutant").mkdir()
+    for path in copy.iterdir():
+        if path.suffix in (".v", ".vh"):
+            (work / "mutant" / path.name).write_text(pattern.sub(r"\1_mutant", path.read_text()))
+
+    tasks = re.search(r"^\[tasks\]\n(.*?)^\[", sby.read_text(), re.MULTILINE | re.DOTALL)
+    for task in tasks.group(1).split() if tasks else [None]:
+        command = ["sby", "-f", sby.name] + ([task] if task else [])
+        try:
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True,
+                                    timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
+        except FileNotFoundError:
+            return "error", "sby not found"
+        except subprocess.TimeoutExpired:
+            return "time-out", f"{sby.stem} {task}"
+        (work / f"{task}.log").write_text(result.stdout + result.stderr)
+        status = re.search(r"DONE \((\w+), rc=\d+\)", result.stdout)
+        if result.returncode != 0 or not status or status.group(1) != "PASS":
+            return "not proven", f"{sby.stem} {task}: {status.group(1) if status else 'no status'}"
+    return "proven", f"{sby.stem} passes"
+
+
 # Runs
 
 def run_tests(units, copy, folder, args):
@@ -251,12 +298,15 @@ def run_mutant(row, args):
     folder = BUILD / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     units = units_of(row["test"])
-    if units is None:
+    sby = proof_of(row["test"])
+    if units is None and sby is None:
         return "error", f"no unit test named {' '.join(row['test'])}"
     try:
         copy = make_copy(row, folder)
     except LineGone as gone:
         return "line gone", str(gone)
+    if sby is not None:
+        return run_proof(sby, copy, folder, args.timeout)
     ok, _ = lint_copy(copy, units, folder)
     if not ok:
         return "no build", f"log {(folder / 'lint.log').relative_to(ROOT)}"
@@ -274,11 +324,14 @@ def classify(row, state, detail, baseline):
         return "ERROR", f"test {' '.join(broken)} fails without the mutant"
     if state == "fail":
         return "KILLED", detail
+    if state == "proven":
+        return "EQUIVALENT", detail
     if state == "pass" and row["waiver"]:
         return "WAIVED", row["waiver"]
     if state == "pass":
         return "SURVIVED", "the test passes"
-    names = {"time-out": "TIME-OUT", "no build": "NO BUILD", "line gone": "LINE GONE"}
+    names = {"time-out": "TIME-OUT", "no build": "NO BUILD", "line gone": "LINE GONE",
+             "not proven": "NOT PROVEN"}
     return names.get(state, "ERROR"), detail
 
 
@@ -336,14 +389,15 @@ def main():
                   f"({' '.join(row['test'])}): {reason}", flush=True)
 
     killed = counts.get("KILLED", 0)
+    equivalent = counts.get("EQUIVALENT", 0)
     survived = counts.get("SURVIVED", 0) + counts.get("WAIVED", 0)
-    passed = killed + counts.get("WAIVED", 0)
+    passed = killed + equivalent + counts.get("WAIVED", 0)
     failed = len(selected) - passed
     for share, ids in (("decoder", waivers), ("read detector", det_waivers)):
         if len(ids) > MAX_WAIVERS:
             print(f"{len(ids)} {share} waivers ({' '.join(ids)}), at most {MAX_WAIVERS} are allowed")
             failed += 1
-    print(f"{killed} killed, {survived} survived")
+    print(f"{killed} killed, {equivalent} proven equivalent, {survived} survived")
     print(f"mutants: {passed} passed, {failed} failed")
     return 1 if failed else 0
 
@@ -352,6 +406,8 @@ def build_one(row):
     folder = BUILD / row["id"]
     folder.mkdir(parents=True, exist_ok=True)
     units = units_of(row["test"])
+    if units is None and proof_of(row["test"]) and row["file"].startswith(DET_PREFIX):
+        units = [DET_TOP]
     if units is None:
         return "ERROR", f"no unit test named {' '.join(row['test'])}"
     try:
