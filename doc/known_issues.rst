@@ -10,9 +10,9 @@ four-engine top layout              make pnr lays out the top with one engine, w
 gate-level checks                   make gatesim runs the reset test and five top-level cases on the netlist, but the gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort is checked there only against the job and state that its case names, and cases with events timed on internal counts cannot run there
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
 paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
-port drive and load                 the constraint files set no driving cell or load on the ports, so the port timing assumes ideal drivers and no load
 held one-beat frame                 the top-level job tracker cannot see when the input takes a held tuser beat that also carries tlast, so no top-level case sends one. The input checker, the formal proof of the input and the store unit testbench cover it
-second DRC check                    make pnr passes a block on the router's own DRC report. OpenROAD's detailed-route DRC check, run once by hand on the final layouts, reported 166 violations on the frame store and 31 on tsr_alg_lane, single nets spread over the die, which were not investigated
+final DRC check                     every block that the release run of make pnr finished fails the final DRC check, with tsr_input at 4, tsr_apb_regs at 2, tsr_status_fifo at 4, tsr_scheduler at 38, tsr_output at 26, tsr_lrb_sorter at 9, tsr_front_end at 28 and tsr_job_queue at 11 violations (metal, end-of-line and corner spacing). The router's own DRC report is clean on each of them, and their other checks pass
+release layout incomplete           the release run of make pnr did not finish tsr_alg_lane, tsr_frame_store, tsr_pattern_syn, tsr_soft_out, tsr_xsyn_acc, tsr_cand_select, tsr_word_buf and tsr_engine before it was stopped, and the top with one engine was not laid out, because it must run alone after them and its final DRC check needs 8 to 20 GB. These blocks have no layout figures on the released RTL
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
