@@ -6,7 +6,7 @@ Every failing test, missed target, feature not yet built and known weakness of t
 ==================================  ==============================================================
 item                                reason
 ==================================  ==============================================================
-four-engine top layout              make pnr lays out the top with one engine, where the WC setup slack is 42 ps on paths from the APB inputs. The constraints time the ports against an ideal clock, so hold repair adds the clock tree's depth to every input path, and the deeper tree of the four-engine top may leave less margin there
+four-engine top layout              make pnr lays out the top at the reduced size of one engine only. The four-engine top has never been laid out, and the one-engine top has no complete layout on the current constraints (see the release layout row)
 gate-level checks                   make gatesim runs the reset test and five top-level cases on the netlist, but the gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort is checked there only against the job and state that its case names, and cases with events timed on internal counts cannot run there
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
 paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
