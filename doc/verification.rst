@@ -98,7 +98,7 @@ The figures below were measured with ``make coverage`` over every unit seed and 
 ==================  ===============  ===============
 file                lines            branches
 ==================  ===============  ===============
-tsr_apb_regs.v      81/81            67/67
+tsr_apb_regs.v      83/83            70/70
 tsr_cand_select.v   65/65            20/20
 tsr_engine.v        120/120          54/54
 tsr_frame_store.v   142/142          55/55
@@ -118,7 +118,7 @@ tsr_soft_out.v      188/188          55/55
 tsr_status_fifo.v   14/14            8/8
 tsr_word_buf.v      22/22            16/16
 tsr_xsyn_acc.v      76/76            22/22
-total               1558/1558 100%   707/707 100%
+total               1560/1560 100%   710/710 100%
 ==================  ===============  ===============
 
 =================  ========  ============================================================
