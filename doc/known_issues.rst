@@ -11,7 +11,8 @@ gate-level checks                   make gatesim runs the reset test and five to
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
 paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
 held one-beat frame                 the top-level job tracker cannot see when the input takes a held tuser beat that also carries tlast, so no top-level case sends one. The input checker, the formal proof of the input and the store unit testbench cover it
-final DRC check                     every block that the release run of make pnr finished fails the final DRC check, with tsr_input at 4, tsr_apb_regs at 2, tsr_status_fifo at 4, tsr_scheduler at 38, tsr_output at 26, tsr_lrb_sorter at 9, tsr_front_end at 28 and tsr_job_queue at 11 violations (metal, end-of-line and corner spacing). The router's own DRC report is clean on each of them, and their other checks pass
+final DRC check                     every block that the release run of make pnr finished fails the final DRC check, with tsr_input at 4, tsr_apb_regs at 2, tsr_status_fifo at 4, tsr_scheduler at 38, tsr_output at 26, tsr_lrb_sorter at 9, tsr_front_end at 28 and tsr_job_queue at 11 violations (metal, end-of-line and corner spacing). The router's own DRC report is clean on each of them, and their other checks pass. In an earlier run on the same RTL of those blocks, tsr_alg_lane had 8 and tsr_frame_store 237. The faults lie on the edges of the router's windows, which its own check passes; the best of two repairs tried by hand on tsr_alg_lane left 16 of 31 (layout README, section Final DRC check)
+final DRC check of the top          OpenROAD's check of the whole top with one engine needed more than 15 GB and did not finish on the 24 GB build machine, so make pnr failed the top without a count
 release layout incomplete           the release run of make pnr did not finish tsr_alg_lane, tsr_frame_store, tsr_pattern_syn, tsr_soft_out, tsr_xsyn_acc, tsr_cand_select, tsr_word_buf and tsr_engine before it was stopped, and the top with one engine was not laid out, because it must run alone after them and its final DRC check needs 8 to 20 GB. These blocks have no layout figures on the released RTL
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
