@@ -5,6 +5,9 @@ PNR_EQ_WALL ?= 1800
 # Parameters of the block's top module (NAME=VALUE), for synthesis and the reference alike
 PNR_PARAMS ?=
 
+# File list of the block's RTL, for synthesis and the reference alike
+PNR_RTL_F ?= $(RTL_F)
+
 PNR_LIBS := $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
 
 pnr_work = $(abspath $(BUILD)/pnr/$(1))
@@ -13,7 +16,7 @@ pnr_results = $(call pnr_work,$(1))/results/asap7/$(1)/base
 # $(1) unit, $(2) its work folder
 PNR_SYNTH = gatesyn --top $(1) $(foreach l,$(PNR_LIBS),--lib $(l)) \
   $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc $(SDC) --same-polarity \
-  $(foreach g,$(PNR_PARAMS),-G $(g)) --threads $(PNR_CORES) --stages $(2)/eq/in/stages -o $(2)/$(1).v -f $(RTL_F)
+  $(foreach g,$(PNR_PARAMS),-G $(g)) --threads $(PNR_CORES) --stages $(2)/eq/in/stages -o $(2)/$(1).v -f $(PNR_RTL_F)
 
 # The flow takes the netlist as it is; -o keeps its own synthesis from running again
 PNR_LAYOUT = mkdir -p $(call pnr_results,$(1)) && \
@@ -32,7 +35,7 @@ PNR_DRC = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefi
     RUN_SCRIPT=$(abspath pnr/final_drc.tcl) RUN_LOG_NAME_STEM=6_final_drc run
 
 # Reference from the RTL, the routed netlist beside it, and the job; eqcheck wants its inputs one folder down
-PNR_EQ_REF = gatesyn ref --top $(1) $(foreach l,$(ASAP7_MACRO_LIBS),--lib $(l)) $(foreach g,$(PNR_PARAMS),-G $(g)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(RTL_F)
+PNR_EQ_REF = gatesyn ref --top $(1) $(foreach l,$(ASAP7_MACRO_LIBS),--lib $(l)) $(foreach g,$(PNR_PARAMS),-G $(g)) -o $(2)/eq/in/ref.v --findings $(2)/eq/in/ref.findings -f $(PNR_RTL_F)
 
 PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
   printf '%s\n' \
