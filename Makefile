@@ -140,20 +140,29 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS)); \
 	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
-# Gate-level simulation of the synthesized netlist: reset from X and five top-level cases (see dv/gate)
+# Gate-level simulation of the synthesized netlists: reset from X and five top-level cases of the
+# decoder, reset from X and one page of the read detector (see dv/gate)
 GATESIM_DIR := $(BUILD)/gatesim
 GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
 GATESIM_CASES ?= p4_n63_r7 p5_n63_r5 p3_back_to_back_dr2 p3_bypass p3_abort_load
+GATESIM_DET_NETLIST ?= $(SYNTH_DIR)/$(DET_TOP).v
+GATESIM_DET_CASES ?= det_h63
 SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) $(SDC)
+DET_SYNTH_SOURCES := $(shell grep '^rtl/' $(DET_RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 
 $(GATESIM_NETLIST): $(SYNTH_SOURCES)
 	@mkdir -p $(@D)
 	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$@,ENGINES=4) > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
 
-# A synthesis failure leaves no netlist, and the runner then fails every run.
+$(GATESIM_DET_NETLIST): $(DET_SYNTH_SOURCES)
+	@mkdir -p $(@D)
+	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),$(SDC),$@,) > $(@D)/det_synth.log 2>&1 || { tail -n 30 $(@D)/det_synth.log; rm -f $@; exit 1; }
+
+# A synthesis failure leaves no netlist, and the runner then fails every run of that block.
 .PHONY: gatesim
 gatesim:
-	-@$(MAKE) --no-print-directory $(GATESIM_NETLIST)
-	@$(PYTHON) dv/gate/run_gatesim.py --netlist $(GATESIM_NETLIST) --cell-models '$(GATESIM_CELL_MODELS)' \
+	-@$(MAKE) --no-print-directory -k $(GATESIM_NETLIST) $(GATESIM_DET_NETLIST)
+	@$(PYTHON) dv/gate/run_gatesim.py --netlist $(GATESIM_NETLIST) --det-netlist $(GATESIM_DET_NETLIST) \
+	  --cell-models '$(GATESIM_CELL_MODELS)' \
 	  --build-template '$(GATESIM_BUILD_TEMPLATE)' --sim-template '$(GATESIM_SIM_TEMPLATE)' \
-	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES)
+	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES) $(GATESIM_DET_CASES)

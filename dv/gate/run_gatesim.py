@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Runs the reset-from-X testbench and top-level cases on the synthesized netlist."""
+"""Runs the reset-from-X testbenches and top-level cases on the synthesized netlists of both blocks."""
 
 import argparse
 import json
 import os
 import re
 import shlex
+import subprocess
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -18,6 +19,13 @@ WRAPPER = "dv/gate/tsr_top_gate.v"
 RESET_TEST = "reset_x"
 RESET_FILES = ["dv/macros.f", "dv/gate/tb_reset_x.f"]
 TOP_FILES = ["dv/macros.f", "dv/tb/tb.f", "dv/gate/tb_gate_top.f"]
+
+# Read detector: its cases are named det_*, and its netlist keeps the RTL's name
+DET_PREFIX = "det_"
+DET_RESET_TEST = "det_reset_x"
+DET_RESET_FILES = ["dv/macros.f", "dv/gate/tb_det_reset_x.f"]
+DET_PAGE_FILES = ["dv/macros.f", "dv/gate/tb_det_page.f"]
+DET_GEN_TIMEOUT = 900
 
 
 def fill(template, filelist_opt, file_lists, top, seed, plusargs):
@@ -46,6 +54,15 @@ def write_netlist_list(args, folder):
     path = os.path.join(folder, "netlist.f")
     lines = [f"+define+{GATE_DEFINE}", rename_netlist(args.netlist, folder), os.path.join(ROOT, WRAPPER)]
     lines += [os.path.abspath(model) for model in args.cell_models.split()]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    return path
+
+
+def write_det_netlist_list(args, folder):
+    """File list of the detector's netlist and the cell models."""
+    path = os.path.join(folder, "det_netlist.f")
+    lines = [os.path.abspath(args.det_netlist)] + [os.path.abspath(model) for model in args.cell_models.split()]
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
     return path
@@ -95,10 +112,41 @@ def run_case(args, netlist_list, build, name):
     return build_and_run(args, netlist_list, TOP_FILES, "tb_top", seed, plusargs, folder, name)
 
 
+def run_det_reset(args, netlist_list, build):
+    folder = os.path.join(build, DET_RESET_TEST)
+    os.makedirs(folder, exist_ok=True)
+    return build_and_run(args, netlist_list, DET_RESET_FILES, "tb_det_reset_x", 1, [], folder, DET_RESET_TEST)
+
+
+def run_det_case(args, netlist_list, build, name):
+    case_file = os.path.join(ROOT, CASES, name + ".json")
+    if not os.path.exists(case_file):
+        return False, f"no case file {os.path.relpath(case_file, ROOT)}", 0.0, 0.0
+    with open(case_file) as handle:
+        case = json.load(handle)
+
+    folder = os.path.join(build, "det_tests", name)
+    os.makedirs(folder, exist_ok=True)
+    command = [sys.executable, os.path.join(ROOT, "dv", "det_gen_case.py"), case_file, "--out", folder]
+    try:
+        generated = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=DET_GEN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, f"case generation timed out after {DET_GEN_TIMEOUT} s", 0.0, 0.0
+    with open(os.path.join(folder, "gen.log"), "w") as handle:
+        handle.write(generated.stdout + generated.stderr)
+    if generated.returncode != 0:
+        return False, f"case generation failed, exit code {generated.returncode} (gen.log)", 0.0, 0.0
+
+    seed = case.get("seed", 1)
+    plusargs = [f"+case={folder}", f"+seed={seed}"]
+    return build_and_run(args, netlist_list, DET_PAGE_FILES, "tb_det_page", seed, plusargs, folder, name)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("cases", nargs="+", help="top-level cases to run on the netlist")
+    parser.add_argument("cases", nargs="+", help="top-level cases to run on the netlists, det_* on the detector's")
     parser.add_argument("--netlist", required=True)
+    parser.add_argument("--det-netlist", help="the read detector's netlist, which its reset test and det_* cases need")
     parser.add_argument("--cell-models", required=True, help="the cell library's simulation models, space-separated")
     parser.add_argument("--build-template", required=True, help="the simulator's build check, with {files} and {top}")
     parser.add_argument("--sim-template", required=True, help="simulator command with {files}, {top}, {seed}, {args}")
@@ -109,26 +157,46 @@ def main():
 
     build = os.path.join(ROOT, args.build_dir)
     os.makedirs(build, exist_ok=True)
-    runs = [RESET_TEST] + args.cases
+    decoder_cases = [name for name in args.cases if not name.startswith(DET_PREFIX)]
+    det_cases = [name for name in args.cases if name.startswith(DET_PREFIX)]
+    runs = [RESET_TEST] + decoder_cases
+    if args.det_netlist:
+        runs += [DET_RESET_TEST] + det_cases
+    elif det_cases:
+        parser.error("det_* cases need --det-netlist")
     results = {}
-    missing = [path for path in [args.netlist] + args.cell_models.split() if not os.path.isfile(path)]
-    netlist_list = None
-    problem = f"missing {' '.join(missing)}" if missing else ""
-    if not missing:
+
+    # Each block's runs fail together on a missing file or a netlist that cannot be prepared
+    models = args.cell_models.split()
+    lists = {}
+    problems = {}
+    for block, netlist, writer in (("decoder", args.netlist, write_netlist_list),
+                                   ("detector", args.det_netlist, write_det_netlist_list)):
+        if block == "detector" and not args.det_netlist:
+            continue
+        missing = [path for path in [netlist] + models if not os.path.isfile(path)]
+        if missing:
+            problems[block] = f"missing {' '.join(missing)}"
+            continue
         try:
-            netlist_list = write_netlist_list(args, build)
+            lists[block] = writer(args, build)
         except (OSError, RuntimeError) as error:
-            problem = f"cannot prepare the netlist: {error}"
+            problems[block] = f"cannot prepare the netlist: {error}"
 
     for name in runs:
-        if not netlist_list:
-            results[name] = (False, problem, 0.0, 0.0)
+        block = "detector" if name.startswith(DET_PREFIX) else "decoder"
+        if block not in lists:
+            results[name] = (False, problems[block], 0.0, 0.0)
             continue
         try:
             if name == RESET_TEST:
-                results[name] = run_reset(args, netlist_list, build)
+                results[name] = run_reset(args, lists[block], build)
+            elif name == DET_RESET_TEST:
+                results[name] = run_det_reset(args, lists[block], build)
+            elif block == "detector":
+                results[name] = run_det_case(args, lists[block], build, name)
             else:
-                results[name] = run_case(args, netlist_list, build, name)
+                results[name] = run_case(args, lists[block], build, name)
         except Exception as error:  # a runner fault fails the run, never skips it
             results[name] = (False, f"runner error: {error}", 0.0, 0.0)
 

@@ -1,0 +1,1 @@
+dv/gate/tb_det_reset_x.sv
