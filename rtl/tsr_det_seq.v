@@ -78,10 +78,10 @@ module tsr_det_seq (
   localparam LLR_SLOTS = `TSR_DET_LLR_SLOTS;
   localparam LLR_SLOT_W = `TSR_DET_LLR_SLOT_W;
 
-  // Units with a cursor: equalizer, stages 1 to 3, output
-  localparam UNITS = 5;
+  // Units with a cursor: equalizer, the stages, output
+  localparam UNITS = STAGES + 2;
   localparam UNIT_EQ = 0;
-  localparam UNIT_OUT = 4;
+  localparam UNIT_OUT = STAGES + 1;
 
   // Page sequence numbers modulo 4 tell an opened page from the one after it
   localparam SEQ_W = 2;
