@@ -134,11 +134,35 @@ pnr-tsr_frame_store: PNR_FLOW_ARGS := CORE_UTILIZATION=25
 pnr-tsr_top: PNR_PARAMS := ENGINES=1
 pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
 
-.PHONY: pnr
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
-	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS)); \
+# The read detector's units, a stage and its top, smallest first (see pnr/README.rst)
+PNR_DET_UNITS ?= tsr_det_input tsr_det_fifo tsr_det_ring tsr_det_apb_regs tsr_det_output tsr_det_seq \
+  tsr_det_equalizer tsr_det_row_det tsr_det_stage tsr_det_top
+
+pnr-tsr_det_%: PNR_RTL_F := $(DET_RTL_F)
+
+# The FIFO is laid out as the job queue, the ring as the raw ring with its eight macros, and the
+# stage as stage 2, which also reads the LLRs of the stage before it
+pnr-tsr_det_fifo: PNR_PARAMS := WIDTH=346 DEPTH=2 PTR_W=1 COUNT_W=2
+pnr-tsr_det_ring: PNR_PARAMS := SLOTS=8 SLOT_W=3 DEPTH=128 ADDR_W=7 WIDTH=64 WR_PORTS=2 RD_PORTS=8
+pnr-tsr_det_ring: PNR_FLOW_ARGS := CORE_UTILIZATION=20
+pnr-tsr_det_output: PNR_FLOW_ARGS := CORE_UTILIZATION=25
+pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
+
+# The detector's top is laid out with one stage, set in its own file list, because the full top of
+# 570,000 cells is past what the flow and the final DRC check take on the build machine (see pnr/README.rst)
+pnr-tsr_det_top: PNR_RTL_F := pnr/tsr_det_one_stage.f
+pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30
+
+.PHONY: pnr pnr-det
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_DET_UNITS))
+	@cat $(foreach u,$(PNR_UNITS) $(PNR_DET_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS) $(PNR_DET_UNITS)); \
 	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
+
+pnr-det: $(addprefix pnr-,$(PNR_DET_UNITS))
+	@cat $(foreach u,$(PNR_DET_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/det_summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/det_summary.txt); total=$(words $(PNR_DET_UNITS)); \
+	  echo "pnr-det: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
 # Gate-level simulation of the synthesized netlists: reset from X and five top-level cases of the
 # decoder, reset from X and one page of the read detector (see dv/gate)

@@ -1,0 +1,3 @@
++incdir+rtl
+pnr/tsr_det_one_stage.vh
+-f rtl/tsr_det.f
