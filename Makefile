@@ -146,6 +146,10 @@ pnr-tsr_det_fifo: PNR_PARAMS := WIDTH=346 DEPTH=2 PTR_W=1 COUNT_W=2
 pnr-tsr_det_ring: PNR_PARAMS := SLOTS=8 SLOT_W=3 DEPTH=128 ADDR_W=7 WIDTH=64 WR_PORTS=2 RD_PORTS=8
 pnr-tsr_det_ring: PNR_FLOW_ARGS := CORE_UTILIZATION=20
 pnr-tsr_det_output: PNR_FLOW_ARGS := CORE_UTILIZATION=25
+
+# The sequencer loads about 1,900 registers straight from its inputs, and their hold repair needs
+# more buffers than the default budget allows (see pnr/README.rst)
+pnr-tsr_det_seq: PNR_FLOW_ARGS := PNR_HOLD_BUFFER_PERCENT=100
 pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
 
 # The detector's top is laid out with one stage, set in its own file list, because the full top of

@@ -40,5 +40,10 @@ endif
 export HOLD_SLACK_MARGIN ?= 30
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 
+# Buffer budget of that repair, in percent of the instances. A block with many registers loaded
+# straight from its inputs needs more, because the ports' 50 ps minimum delay leaves each of them
+# short of hold at WC (see README.rst)
+export PNR_HOLD_BUFFER_PERCENT ?= 60
+
 # Slack per corner, port slack and unrouted nets, read by make pnr
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_report.tcl
