@@ -96,7 +96,7 @@ Its write buses are raw_wr_en, raw_wr_bank, raw_wr_addr and raw_wr_data, with po
 
 tsr_det_equalizer: start_raw_slot_up, start_raw_slot and start_raw_slot_down (raw slots of stripes k-1, k and k+1; those outside the page are not read), start_z_slot; eight raw read ports; one z write port. Its ring buses are raw_rd_en, raw_rd_slot, raw_rd_addr and raw_rd_data, and z_wr_en, z_wr_slot, z_wr_addr and z_wr_data. It takes W + 2 cycles a stripe and begins the next stripe's reads in the cycle after, provided that stripe was started by then.
 
-tsr_det_stage #(STAGE): start_z_slot, start_prev_slot_up, start_prev_slot and start_prev_slot_down (slots of stripes k-1, k and k+1 in ring STAGE-1; unused in stage 1), start_wr_slot; one z read port, three read ports on ring STAGE-1 (tied off in stage 1, where prev_rd_en stays low and prev_rd_data is ignored), one write port on ring STAGE. Its ring buses are z_rd_*, prev_rd_* (port 0 for k-1, 1 for k, 2 for k+1) and llr_wr_*. Its four tsr_det_row_det instances take the stripe's four rows. A stripe takes W + 1 cycles, so each detector sees one idle cycle between rows, and a stage takes at most eight stripes between start and wr_done (ready stays low beyond that). The LLRs of rows past H - 1 in a partial last stripe are written as zero.
+tsr_det_stage #(STAGE): start_z_slot, start_prev_slot_up, start_prev_slot and start_prev_slot_down (slots of stripes k-1, k and k+1 in ring STAGE-1; unused in stage 1), start_wr_slot; one z read port, three read ports on ring STAGE-1 (tied off in stage 1, where prev_rd_en stays low and prev_rd_data is ignored), one write port on ring STAGE. Its ring buses are z_rd_*, prev_rd_* (port 0 for k-1, 1 for k, 2 for k+1) and llr_wr_*. Its four tsr_det_row_det instances take the stripe's four rows. A stripe takes W + 1 cycles, so each detector sees one idle cycle between rows, and a stage accepts at most eight stripes between start and wr_done (ready stays low beyond that), more than the four that the sequencer starts (see Sequencing). The LLRs of rows past H - 1 in a partial last stripe are written as zero.
 
 tsr_det_row_det: in_valid, in_first, in_last, in_u (9-bit signed) and in_taps (h(0,-1) in [7:0], h(0,0) in [15:8], h(0,1) in [23:16], sampled with every cell), in_weight (12 bits, sampled with in_first); out_valid, out_first, out_last and out_llr (8-bit signed), a fixed number of cycles after the matching input. A row is 2 to 384 cells with in_valid high on every cell, and rows may follow each other with no gap. The latency is 72 cycles, so a cell that is sampled in cycle t has its LLR on out_llr in cycle t + 72.
 
