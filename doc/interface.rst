@@ -203,7 +203,7 @@ meeting                                           outcome
 ================================================  ==========================================================================
 SUBMIT write and a job leaving the queue          both take effect, but the freed entry is usable only from the next cycle, so a full queue still refuses the write
 STATUS read and a status push in one cycle        both take effect, and a read of an empty queue returns zero while the pushed word stays queued
-STATUS read of a full queue, status beat waiting  the read pops the oldest word, and the beat can transfer from the next cycle
+STATUS read of a full queue, status beat waiting  the read pops the oldest word in its access phase, and the beat can transfer from the second cycle after it
 any register read and a change in one cycle       the read returns the state before the change
 IRQ_ST write and a cause set in one cycle         the cause stays set
 ABORT resolution and a decode start or end        the start or end takes effect first, as in "Abort"
