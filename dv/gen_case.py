@@ -55,6 +55,10 @@ A case is a JSON object:
               "modes": "sweep" draws every field of each job's mode from
               its whole legal range instead of the small fixed set
   refused_min the fewest refused submits the run must see (set by "nowait")
+  status_wait_min
+              the fewest STATUS reads of a full status queue, with a status
+              beat waiting and m_axis_tready high two cycles later, after
+              which the testbench times the beat
   random_init seed of a random register state before the first reset; the
               runner passes it to the simulator
 
@@ -498,6 +502,7 @@ def generate(case_path, out_dir):
         "irq_mode": {"poll": 0, "irq": 1, "host": 2}[status_mode],
         "poll_min": poll[0],
         "poll_max": poll[1],
+        "status_wait_min": case.get("status_wait_min", 0),
     }
     files = {
         "config.txt": [f"{key} {value}" for key, value in config.items()],

@@ -13,7 +13,8 @@ module tb_scoreboard (
     output int unsigned        frames_out,
     output int unsigned        statuses_read,
     output logic               out_done,
-    output logic               status_done
+    output logic               status_done,
+    output logic               status_next
 );
   import tb_pkg::*;
 
@@ -207,6 +208,14 @@ module tb_scoreboard (
     status_index++;
     statuses_read <= statuses_read + 1;
   endtask
+
+  // The next expected beat is a status beat, settled between clock edges for the
+  // monitors that sample it at the next edge
+  initial status_next = 1'b0;
+
+  always @(negedge clk)
+    status_next <= loaded && out_index < out_expected.size() && out_expected[out_index].phase == phase
+        && out_expected[out_index].value[64];
 
   assign out_done = loaded && out_index >= out_expected.size();
   assign status_done = loaded && status_index >= status_expected.size();

@@ -51,6 +51,7 @@ module tb_top;
   int unsigned        irq_mode = 1;
   int unsigned        poll_min = 20;
   int unsigned        poll_max = 400;
+  int unsigned        status_wait_min = 0;
 
   task automatic read_config();
     int fd;
@@ -90,6 +91,7 @@ module tb_top;
         "irq_mode": irq_mode = number;
         "poll_min": poll_min = number;
         "poll_max": poll_max = number;
+        "status_wait_min": status_wait_min = number;
         default: fail({"config.txt: unknown key ", key});
       endcase
     end
@@ -186,6 +188,8 @@ module tb_top;
   int unsigned statuses_read;
   logic out_done;
   logic status_done;
+  logic status_next;
+  int unsigned status_waits;
   logic host_done;
   logic drained;
 
@@ -233,7 +237,25 @@ module tb_top;
       .frames_out(frames_out),
       .statuses_read(statuses_read),
       .out_done(out_done),
-      .status_done(status_done)
+      .status_done(status_done),
+      .status_next(status_next)
+  );
+
+  tb_status_wait u_status_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(apb_paddr),
+      .psel(apb_psel),
+      .penable(apb_penable),
+      .pwrite(apb_pwrite),
+      .pready(apb_pready),
+      .prdata(apb_prdata),
+      .m_tvalid(out_tvalid),
+      .m_tready(out_tready),
+      .m_tlast(out_tlast),
+      .m_tuser(out_tuser),
+      .status_next(status_next),
+      .reads_checked(status_waits)
   );
 
   // The probes below and in the job tracker reach inside the RTL, so the
@@ -691,9 +713,17 @@ module tb_top;
     if (frames_sent > 0 && gap_offers == 0) fail("the stall check saw no beat offered outside a frame");
   endtask
 
+  task automatic report_status_waits();
+    $display("status beats timed after a STATUS read of a full queue: %0d", status_waits);
+    if (status_waits < status_wait_min)
+      fail($sformatf("%0d status beats timed after a read of a full queue, the case needs %0d", status_waits,
+                     status_wait_min));
+  endtask
+
   // Verdict
   task automatic finish_test();
     if (!u_host.events_done) fail("the event script did not run to its end");
+    report_status_waits();
 `ifdef TSR_GATE
     $display("checked %0d output beats and %0d status words, at cycle %0d", u_scoreboard.beats_checked, statuses_read,
              tb_pkg::cycle);
