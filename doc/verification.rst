@@ -190,6 +190,10 @@ coverage           lines, branches and the cover points below          the targe
 
 The top-level testbench tb_det_top drives the block through an APB host model, a read channel source and a page buffer sink with random and long stalls. A scoreboard compares every output beat and status word, a monitor compares every LLR that each stage writes with the model, a probe counts the RAM chip enables, and a cycle watchdog fails a case that stops making progress. ``make test`` runs the cases in the simulator.
 
+A stall monitor runs in every case and gives each cycle of s_axis_tready low a cause that the chapter "Read detector interface specification" allows. Outside a page the causes are no queued job, both page contexts held (a context is free again from the second cycle after its page's last output beat), the cycle after a held tuser beat was taken, and a zero fill, which lasts until the input reports the last stripe of the page done. Inside a page they are the hand-over of a raw slot, up to five cycles after the beat that completes a stripe, and a full raw ring. The monitor does not take the sequencer's word for a full ring. It counts the stripes that the input completes and the slots that the equalizer releases (a stripe's slot once the equalizer has read the next stripe, or the stripe itself if it is the page's last), and it accepts a wait of the input for raw_wr_ok only while all four slots are held or for two cycles after. Because s_axis_tready comes from a register, a cause in the cycle before also explains a stall. The monitor also fails a beat taken with no page open while no job is queued or both contexts are held, and it checks that s_axis_tready is low for the first three cycles after every stripe boundary. The last stripe of a page that stays open (tlast late or lost) is left out, because the beats after it are dropped or held and need no slot.
+
+On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that holds the first LLRs of a stripe, ahead of the last beat until two cycles after the input closed the page, and ahead of the last beat while the status FIFO is full. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. Idle cycles inside a stripe whose LLRs have all been written are counted in every case, but they fail a case only if it sets idle_strict, because the output leaves idle cycles there (see "Known issues"). The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
+
 The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
 
 Coverage

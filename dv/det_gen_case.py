@@ -32,6 +32,8 @@ A case is a JSON object:
               beats ahead of page N's first beat) plus or minus a number
   perf        {"page_cycles_max": N, "skip": K}: measure the steady-state
               cycles a page past the first K pages and fail above N
+  idle_strict true to fail on every idle output cycle inside a page whose
+              LLRs were all produced; every case counts them
   random      {"pages": N, "errors": F, "w_max": N, "h_max": N}: draws N
               pages from the seed (shape, S, channel, tag and data), a share
               F of them with a stream error, and the default script
@@ -289,6 +291,7 @@ def write_case(case, name, out_dir):
         "poll_max": poll[1],
         "page_cycles_max": perf.get("page_cycles_max", 0),
         "perf_skip": perf.get("skip", 2),
+        "idle_strict": int(bool(case.get("idle_strict", False))),
     }
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for key, value in config.items():

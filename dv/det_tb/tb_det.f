@@ -6,4 +6,5 @@ dv/det_tb/tb_det_host.sv
 dv/det_tb/tb_det_scoreboard.sv
 dv/det_tb/tb_det_stage_monitor.sv
 dv/det_tb/tb_det_ram_probe.sv
+dv/det_tb/tb_det_stall_monitor.sv
 dv/det_tb/tb_det_top.sv

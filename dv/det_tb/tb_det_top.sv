@@ -48,6 +48,7 @@ module tb_det_top;
   int unsigned        poll_max = 200;
   int unsigned        page_cycles_max = 0;
   int unsigned        perf_skip = 2;
+  int unsigned        idle_strict = 0;
 
   task automatic read_config();
     int fd;
@@ -83,6 +84,7 @@ module tb_det_top;
         "poll_max": poll_max = number;
         "page_cycles_max": page_cycles_max = number;
         "perf_skip": perf_skip = number;
+        "idle_strict": idle_strict = number;
         default: fail({"config.txt: unknown key ", key});
       endcase
     end
@@ -230,6 +232,35 @@ module tb_det_top;
       .tuser(out_tuser)
   );
 
+  // Stall rules of both streams. The input's raw slot handshake and the equalizer's
+  // stripe starts and reads are taken from inside the block, because a full raw ring
+  // shows at no port.
+  tb_det_stall_monitor u_stall_monitor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .paddr(apb_paddr),
+      .psel(apb_psel),
+      .penable(apb_penable),
+      .pwrite(apb_pwrite),
+      .pready(apb_pready),
+      .prdata(apb_prdata),
+      .pslverr(apb_pslverr),
+      .s_tvalid(in_tvalid),
+      .s_tready(in_tready),
+      .s_tlast(in_tlast),
+      .s_tuser(in_tuser),
+      .m_tvalid(out_tvalid),
+      .m_tready(out_tready),
+      .m_tlast(out_tlast),
+      .stripe_done(u_dut.u_input.stripe_done),
+      .raw_wr_ok(u_dut.u_input.raw_wr_ok),
+      .eq_start(u_dut.u_equalizer.start),
+      .eq_start_stripe(u_dut.u_equalizer.start_stripe),
+      .eq_start_last(u_dut.u_equalizer.start_last),
+      .eq_rd_done(u_dut.u_equalizer.rd_done),
+      .idle_strict(idle_strict != 0)
+  );
+
   // Ports in reset and unknown values
   int unsigned reset_age = 0;
 
@@ -297,6 +328,7 @@ module tb_det_top;
     ->finish_event;
     #1;
     if (page_cycles_max != 0 && error_count == 0) report_throughput();
+    u_stall_monitor.report();
     $display(
         "checked %0d output beats, %0d pages out, %0d status words, %0d stage LLR writes, at cycle %0d",
         u_scoreboard.beats_checked, u_scoreboard.pages_done, u_host.statuses_read,
