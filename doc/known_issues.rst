@@ -20,7 +20,6 @@ two detector mutants waived         two of the read detector's mutant rows (M50 
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
 detector output idles in stripes    with m_axis_tready high, the read detector's output leaves two idle cycles after every two beats inside a stripe whose LLRs are all written, although the interface allows idle cycles inside a page only while the next LLRs are not yet produced. The short case is one page of W = 64, H = 4 and S = 1 with seed 44, no input stalls and a page buffer that is always ready. The stage writes the page's last LLR at cycle 314, and the output is idle in cycles 395 and 396 before beat 2 and in two of every four cycles after. The stall monitor counts these cycles in every case and fails on them only in a case that sets idle_strict. No case in the suite sets it, because the mutant runner does not read this list, so a failing detector case would count as a kill of every detector mutant. Whether the interface gives the output's rate or the output sends a beat in every cycle is still to be decided
 detector stall checks               the stall monitor accepts every idle output cycle ahead of a beat that opens a stripe without checking when that stripe's LLRs were written, and it gives a page's last beat two cycles after the page's close at the input, a bound that the interface does not state. The interface says that s_axis_tready is low for three to five cycles at every stripe boundary, but after the last stripe of a page that stays open (tlast late or lost) the input keeps it high, so the monitor checks those low cycles only at the other boundaries
-detector channel across a reset     at a block reset the testbench's read channel drops its beat and goes on with the next phase's pages, led by beats without tuser. A channel that holds a page's first beat through the reset, and the pairing of that beat with a job after it, is not tested
 detector ring proof bounded         the formal proof of the detector's ring slots runs 21 cycles from reset on a reduced configuration (four z slots and four in each LLR ring, pages of up to 32 rows). A stage started without a free LLR slot was not caught within that bound, and unit-internal bank freedom (the equalizer's two rows in one bank) is checked only in simulation
 detector layout and gate level      make pnr and make gatesim do not yet take the read detector: its units and top have not been laid out, proved equal after layout or simulated as a netlist. make synth times the whole detector at 480 MHz
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little

@@ -194,6 +194,8 @@ A stall monitor runs in every case and gives each cycle of s_axis_tready low a c
 
 On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that holds the first LLRs of a stripe, ahead of the last beat until two cycles after the input closed the page, and ahead of the last beat while the status FIFO is full. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. Idle cycles inside a stripe whose LLRs have all been written are counted in every case, but they fail a case only if it sets idle_strict, because the output leaves idle cycles there (see "Known issues"). The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
 
+At a block reset the read channel drops its beat and goes on with the next phase's pages, unless the first page of that phase is marked to carry. The channel then offers that page's first beat as soon as the phase before has sent its pages and holds it through the reset, as a channel that is not reset would. The case det_reset_carry does this twice. The first time, a job is queued behind two pages that hold both contexts, so the beat waits for a context and the job is lost with the reset. The second time, no job is queued. Each time the beat must wait through the reset and then open its page with the first job submitted after it, which the scoreboard and the status word check, and the case fails unless both beats were held through their resets.
+
 The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
 
 Coverage

@@ -23,8 +23,11 @@ A case is a JSON object:
               after this many beats, so it cuts the page), one_beat (the
               first beat carries tlast too), junk (beats without tuser ahead
               of the page), delay (idle cycles ahead of it), gate (it waits
-              for the host's "go N") and garbage (false leaves the ignored
-              lanes of the last beat at zero)
+              for the host's "go N"), garbage (false leaves the ignored
+              lanes of the last beat at zero) and carry (true on the first
+              page of a phase after the first: the read channel offers its
+              first beat once the phase before has sent its pages, and holds
+              it through the reset that begins the page's phase)
   script      the host's script, a list of lines and {"submit": [page
               indices]} or "submit all" (the pages not yet submitted); the
               default submits every page and drains the statuses. A line may
@@ -207,6 +210,7 @@ def build_pages(case):
             "junk": junk,
             "delay": int(page.get("delay", 0)),
             "gate": page.get("gate"),
+            "carry": bool(page.get("carry", False)),
             "llr": result["llr"],
             "out": model.output_beats(result["out"]),
             "status": STATUS_VALID | (STATUS_LEN_ERR if len_err else 0) | (mode["tag"] & 0xFF),
@@ -291,6 +295,7 @@ def write_case(case, name, out_dir):
         "poll_max": poll[1],
         "page_cycles_max": perf.get("page_cycles_max", 0),
         "perf_skip": perf.get("skip", 2),
+        "carries": sum(1 for page in pages if page["carry"]),
         "idle_strict": int(bool(case.get("idle_strict", False))),
     }
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
@@ -298,6 +303,15 @@ def write_case(case, name, out_dir):
             handle.write(f"{key} {value}\n")
 
     phases = sorted({page["phase"] for page in pages})
+    carried = {}
+    for page in pages:
+        if not page["carry"]:
+            continue
+        first = next(other for other in pages if other["phase"] == page["phase"])
+        if page["phase"] == 0 or first is not page or page["junk"] or page["delay"] or page["gate"] is not None:
+            raise ValueError(f"page {page['index']}: a carried page begins a later phase, without junk, delay or gate")
+        carried[page["phase"] - 1] = page["phase"]
+    phases = sorted(set(phases) | set(carried))
     with open(os.path.join(out_dir, "source.txt"), "w") as handle:
         for phase in phases:
             handle.write(f"p {phase}\n")
@@ -310,6 +324,8 @@ def write_case(case, name, out_dir):
                     handle.write(f"d {page['delay']}\n")
                 for user, last, data in page["junk"] + page["stream"]:
                     handle.write(f"b {user} {last} {data & BEAT_MASK:016x}\n")
+            if phase in carried:
+                handle.write(f"c {carried[phase]}\n")
 
     with open(os.path.join(out_dir, "out.txt"), "w") as handle:
         for phase in phases:

@@ -19,6 +19,7 @@ module tb_det_source (
   localparam int OpDelay = 1;
   localparam int OpGate = 2;
   localparam int OpPhase = 3;
+  localparam int OpCarry = 4;
 
   typedef struct {
     int          op;
@@ -29,7 +30,14 @@ module tb_det_source (
   item_t items[$];
   tb_rng rng;
 
-  // Stimulus file: "p N" phase start, "g N" wait for gate N, "d N" idle cycles, "b U L DATA" a beat
+  // A beat offered before a block reset and held through it, as a channel that is
+  // not reset does
+  bit carrying = 1'b0;
+  int carry_next = 0;
+  int unsigned carried = 0;
+
+  // Stimulus file: "p N" phase start, "g N" wait for gate N, "d N" idle cycles, "b U L DATA" a beat,
+  // "c N" offer the first beat of phase N now and hold it through the reset that starts phase N
   task automatic load(input string dir);
     int fd;
     string op;
@@ -69,6 +77,7 @@ module tb_det_source (
           "d": item.op = OpDelay;
           "g": item.op = OpGate;
           "p": item.op = OpPhase;
+          "c": item.op = OpCarry;
           default: begin
             fail({"source.txt: unknown line ", op});
             break;
@@ -104,12 +113,29 @@ module tb_det_source (
       @(posedge clk);
       if (tb_det_pkg::phase != my_phase) begin
         my_phase = tb_det_pkg::phase;
+        if (carrying) begin
+          carrying = 1'b0;
+          if (!m_tvalid) fail("the read channel lost the beat it was to hold through the reset");
+          else begin
+            carried++;
+            index = carry_next;
+            note($sformatf("read channel holds its first beat of phase %0d through the reset", my_phase));
+          end
+          continue;
+        end
         m_tvalid <= 1'b0;
         index = find_phase(my_phase, index);
         continue;
       end
       if (m_tvalid && !m_tready) continue;
-      if (m_tvalid) tb_det_pkg::in_beats++;
+      if (m_tvalid) begin
+        tb_det_pkg::in_beats++;
+        if (carrying) begin
+          fail($sformatf("the beat meant to wait through a reset was taken at cycle %0d in phase %0d", tb_pkg::cycle,
+                         my_phase));
+          carrying = 1'b0;
+        end
+      end
       m_tvalid <= 1'b0;
 
       // Next item
@@ -123,6 +149,20 @@ module tb_det_source (
       end
       if (items[index].op == OpGate) begin
         if (tb_det_pkg::gate >= items[index].value) index++;
+        continue;
+      end
+      if (items[index].op == OpCarry) begin
+        carry_next = find_phase(items[index].value, index) + 1;
+        if (carry_next >= items.size() || items[carry_next].op != OpBeat || !items[carry_next].beat[65]) begin
+          fail($sformatf("source.txt: phase %0d does not begin with a first beat to carry", items[index].value));
+          index++;
+          continue;
+        end
+        {m_tuser, m_tlast, m_tdata} <= items[carry_next].beat;
+        m_tvalid <= 1'b1;
+        carry_next++;
+        carrying = 1'b1;
+        index++;
         continue;
       end
       if (items[index].op == OpDelay) begin

@@ -48,6 +48,7 @@ module tb_det_top;
   int unsigned        poll_max = 200;
   int unsigned        page_cycles_max = 0;
   int unsigned        perf_skip = 2;
+  int unsigned        carries = 0;
   int unsigned        idle_strict = 0;
 
   task automatic read_config();
@@ -84,6 +85,7 @@ module tb_det_top;
         "poll_max": poll_max = number;
         "page_cycles_max": page_cycles_max = number;
         "perf_skip": perf_skip = number;
+        "carries": carries = number;
         "idle_strict": idle_strict = number;
         default: fail({"config.txt: unknown key ", key});
       endcase
@@ -325,6 +327,9 @@ module tb_det_top;
     if (!u_scoreboard.complete())
       fail($sformatf("%0d expected output beats never came", u_scoreboard.missing()));
     if (stage_monitors == 0) fail("no stage LLR monitor was bound");
+    if (u_read_channel.carried != carries)
+      fail($sformatf("the read channel held %0d first beats through a reset, the case has %0d", u_read_channel.carried,
+                     carries));
     ->finish_event;
     #1;
     if (page_cycles_max != 0 && error_count == 0) report_throughput();
