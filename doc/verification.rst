@@ -61,6 +61,8 @@ A case is a JSON file in dv/tests/cases that names the jobs, their modes and fra
 
 The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, frames that lose their tlast or carry a tuser beat inside (err_tlast_missing, err_tuser_mid_frame), aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows, and that every status word is queued in the cycle after its status beat. It counts the sample buffers held exactly as that chapter does, so the frame of a job aborted before the frame opened holds none, and it fails a run in which the input takes a beat between frames while both buffers are held and the waiting job is not aborted. The job tracker follows a frame closed by a tuser beat and the held beat that opens the next frame. The model's framing decides which beats each job receives, so a case whose frames are cut short or merged checks the tag, mode and status of every later frame. The tracker cannot tell when the input takes a held beat that also carries tlast, so no top-level case sends one. In the cases out_ready_frame_hold and out_ready_short_hold (a hold of 20 cycles) the page buffer checks that the first four beats after every hold transfer in consecutive cycles, and out_ready_toggle toggles m_axis_tready every cycle.
 
+A status monitor keeps its own count of the status queue from the ports, a word for every status beat and one less for every STATUS read that returns VALID. It leaves out the words of aborted jobs, which come without a beat, so a count of eight always means a full queue. After every STATUS read of a full queue, in every case, a status beat must not transfer in the next cycle. If the frame's data beats had all left before the read and m_axis_tready is high two cycles after it, the status beat must transfer in exactly that cycle. The case host_status_full_beat fills the queue with eight words, lets the ninth frame's data beats leave, reads STATUS once and fails unless that beat was timed.
+
 In some random cases (host_random_nowait_*) the host submits without reading LEVEL first, so submits meet a full job queue at random times. The host expects a refusal exactly when the job tracker counts four queued jobs before the edge of the transfer, so a job that leaves the queue in that cycle does not make room yet, and it checks SUBMIT_OVF after every burst of attempts. A refused job is offered again until it is taken, so every job still posts one status, and a case that saw no refusal fails.
 
 The sweep cases (host_random_sweep_*) draw each job's whole mode from the legal ranges: n from 32 to 63, every r and p, caps from 1 to 16, early stop and bypass on or off, a bypass threshold within one of a word minimum of the frame, and random alpha and beta tables. ``dv/run_tests.py --sweep N``, with the simulator options that ``make test-top`` passes, runs them again with N further seeds each, which is too long for CI.
@@ -187,6 +189,12 @@ coverage           lines, branches and the cover points below          the targe
 =================  ==================================================  ============================================
 
 The top-level testbench tb_det_top drives the block through an APB host model, a read channel source and a page buffer sink with random and long stalls. A scoreboard compares every output beat and status word, a monitor compares every LLR that each stage writes with the model, a probe counts the RAM chip enables, and a cycle watchdog fails a case that stops making progress. ``make test`` runs the cases in the simulator.
+
+A stall monitor runs in every case and gives each cycle of s_axis_tready low a cause that the chapter "Read detector interface specification" allows. Outside a page the causes are no queued job, both page contexts held (a context is free again from the second cycle after its page's last output beat), the cycle after a held tuser beat was taken, and a zero fill, which lasts until the input reports the last stripe of the page done. Inside a page they are the hand-over of a raw slot, up to five cycles after the beat that completes a stripe, and a full raw ring. The monitor does not take the sequencer's word for a full ring. It counts the stripes that the input completes and the slots that the equalizer releases (a stripe's slot once the equalizer has read the next stripe, or the stripe itself if it is the page's last), and it accepts a wait of the input for raw_wr_ok only while all four slots are held or for two cycles after. Because s_axis_tready comes from a register, a cause in the cycle before also explains a stall. The monitor also fails a beat taken with no page open while no job is queued or both contexts are held, and it checks that s_axis_tready is low for the first three cycles after every stripe boundary. The last stripe of a page that stays open (tlast late or lost) is left out, because the beats after it are dropped or held and need no slot.
+
+On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that holds the first LLRs of a stripe, ahead of the last beat until two cycles after the input closed the page, and ahead of the last beat while the status FIFO is full. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. Idle cycles inside a stripe whose LLRs have all been written are counted in every case, but they fail a case only if it sets idle_strict, because the output leaves idle cycles there (see "Known issues"). The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
+
+At a block reset the read channel drops its beat and goes on with the next phase's pages, unless the first page of that phase is marked to carry. The channel then offers that page's first beat as soon as the phase before has sent its pages and holds it through the reset, as a channel that is not reset would. The case det_reset_carry does this twice. The first time, a job is queued behind two pages that hold both contexts, so the beat waits for a context and the job is lost with the reset. The second time, no job is queued. Each time the beat must wait through the reset and then open its page with the first job submitted after it, which the scoreboard and the status word check, and the case fails unless both beats were held through their resets.
 
 The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
 
