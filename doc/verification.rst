@@ -196,6 +196,8 @@ On the output, an idle cycle inside a page (m_axis_tvalid low between its first 
 
 At a block reset the read channel drops its beat and goes on with the next phase's pages, unless the first page of that phase is marked to carry. The channel then offers that page's first beat as soon as the phase before has sent its pages and holds it through the reset, as a channel that is not reset would. The case det_reset_carry does this twice. The first time, a job is queued behind two pages that hold both contexts, so the beat waits for a context and the job is lost with the reset. The second time, no job is queued. Each time the beat must wait through the reset and then open its page with the first job submitted after it, which the scoreboard and the status word check, and the case fails unless both beats were held through their resets.
 
+A page that the input leaves open, because it was cut or lost its tlast, takes the junk beats ahead of the next page's tuser beat as its own data, up to its length and up to a junk beat with tlast, which closes it. The case generator builds the page's expected samples and length error in the same way, and det_cut_junk has such junk close a cut page early, at exactly its length (no length error), never (the tuser beat cuts it), and after a lost tlast.
+
 The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
 
 Coverage

@@ -22,7 +22,8 @@ A case is a JSON object:
               positive, or "lost"), cut (the next page's first beat comes
               after this many beats, so it cuts the page), one_beat (the
               first beat carries tlast too), junk (beats without tuser ahead
-              of the page), delay (idle cycles ahead of it), gate (it waits
+              of the page, data of a page still open before it), delay
+              (idle cycles ahead of it), gate (it waits
               for the host's "go N"), garbage (false leaves the ignored
               lanes of the last beat at zero) and carry (true on the first
               page of a phase after the first: the read channel offers its
@@ -197,11 +198,6 @@ def build_pages(case):
                 stream.append((0, int(t == tlast - 1), int(rng.integers(0, 1 << 63))))
         junk = [(0, int(rng.integers(0, 2)), int(rng.integers(0, 1 << 63))) for _ in range(int(page.get("junk", 0)))]
 
-        # Samples past the last beat taken read as zero
-        seen = y.reshape(-1).copy()
-        seen[8 * sent:] = 0
-        seen = seen.reshape(H, W)
-        result = model.detect_page(seen, mode)
         pages.append({
             "index": index,
             "phase": int(page.get("phase", 0)),
@@ -211,10 +207,39 @@ def build_pages(case):
             "delay": int(page.get("delay", 0)),
             "gate": page.get("gate"),
             "carry": bool(page.get("carry", False)),
-            "llr": result["llr"],
-            "out": model.output_beats(result["out"]),
-            "status": STATUS_VALID | (STATUS_LEN_ERR if len_err else 0) | (mode["tag"] & 0xFF),
+            "beats": beats,
+            "sent": sent,
+            "open": not last_flag,
+            "len_err": len_err,
         })
+
+    for index, page in enumerate(pages):
+        mode = page["mode"]
+        W, H = mode["W"], mode["H"]
+        taken = page["beats"][:page["sent"]]
+        len_err = page["len_err"]
+
+        # A page left open takes the next page's junk as its own beats until a
+        # junk beat with tlast closes it. Junk past the page's length is dropped
+        # as after a late tlast, and the tlast decides the length error.
+        following = pages[index + 1] if index + 1 < len(pages) else None
+        if page["open"] and following is not None and following["phase"] == page["phase"]:
+            position = page["sent"]
+            for _, last, data in following["junk"]:
+                if position < len(page["beats"]):
+                    taken.append(data)
+                position += 1
+                if last:
+                    len_err = position != len(page["beats"])
+                    break
+
+        # Samples past the last beat taken read as zero
+        taken = taken + [0] * (len(page["beats"]) - len(taken))
+        seen = model.input_samples(taken, W, H)
+        result = model.detect_page(seen, mode)
+        page["llr"] = result["llr"]
+        page["out"] = model.output_beats(result["out"])
+        page["status"] = STATUS_VALID | (STATUS_LEN_ERR if len_err else 0) | (mode["tag"] & 0xFF)
     return pages
 
 
