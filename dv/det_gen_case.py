@@ -36,8 +36,6 @@ A case is a JSON object:
               beats ahead of page N's first beat) plus or minus a number
   perf        {"page_cycles_max": N, "skip": K}: measure the steady-state
               cycles a page past the first K pages and fail above N
-  idle_strict true to fail on every idle output cycle inside a page whose
-              LLRs were all produced; every case counts them
   random      {"pages": N, "errors": F, "w_max": N, "h_max": N}: draws N
               pages from the seed (shape, S, channel, tag and data), a share
               F of them with a stream error, and the default script
@@ -321,7 +319,6 @@ def write_case(case, name, out_dir):
         "page_cycles_max": perf.get("page_cycles_max", 0),
         "perf_skip": perf.get("skip", 2),
         "carries": sum(1 for page in pages if page["carry"]),
-        "idle_strict": int(bool(case.get("idle_strict", False))),
     }
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for key, value in config.items():

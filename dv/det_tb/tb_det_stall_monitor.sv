@@ -21,8 +21,7 @@ module tb_det_stall_monitor (
     input logic        eq_start,
     input logic  [7:0] eq_start_stripe,
     input logic        eq_start_last,
-    input logic        eq_rd_done,
-    input logic        idle_strict
+    input logic        eq_rd_done
 );
   import tb_pkg::*;
   import tb_det_pkg::*;
@@ -52,6 +51,10 @@ module tb_det_stall_monitor (
   // pulse follows the closing beat by a cycle, and the output's beat comes
   // from a register).
   localparam int CloseLag = 2;
+  // Output rate inside a stripe: at least this many beats in every window of
+  // consecutive cycles with m_axis_tready high
+  localparam int RateWindow = 4;
+  localparam int RateBeats = 2;
 
   typedef enum int {
     CauseNoJob,
@@ -68,7 +71,7 @@ module tb_det_stall_monitor (
     IdleStripe,
     IdleClose,
     IdleStatus,
-    IdleProduced,
+    IdleInside,
     Idles
   } idle_t;
 
@@ -113,6 +116,15 @@ module tb_det_stall_monitor (
   bit room_armed;
   bit room_waiting;
 
+  // Stripe spans of the output: from a stripe's first beat to its last, without the
+  // page's last beat. The history holds the span, m_axis_tready and the transfer of
+  // the latest cycles, newest first.
+  int span;
+  int spans_opened;
+  int window_span[RateWindow];
+  bit window_ready[RateWindow];
+  bit window_beat[RateWindow];
+
   // Tallies for the report
   int unsigned stall_count[Causes];
   int unsigned idle_count[Idles];
@@ -121,6 +133,10 @@ module tb_det_stall_monitor (
   int unsigned room_checked = 0;
   int unsigned inside_cycles = 0;
   int unsigned full_cycles = 0;
+  int unsigned windows_checked = 0;
+  int unsigned windows_short = 0;
+  int unsigned spans_checked = 0;
+  int fewest_beats = RateWindow + 1;
 
   function automatic void restart();
     order.delete();
@@ -158,6 +174,13 @@ module tb_det_stall_monitor (
     full_read = -100;
     room_armed = 1'b0;
     room_waiting = 1'b0;
+    span = -1;
+    spans_opened = 0;
+    for (int i = 0; i < RateWindow; i++) begin
+      window_span[i] = -1;
+      window_ready[i] = 1'b0;
+      window_beat[i] = 1'b0;
+    end
   endfunction
 
   function automatic int unsigned width_of(int unsigned position);
@@ -189,6 +212,36 @@ module tb_det_stall_monitor (
 
   function automatic int unsigned out_beats_of(int unsigned position);
     return (cells_of(position) + LlrsPerBeat - 1) / LlrsPerBeat;
+  endfunction
+
+  // Stripe of output beat b: the stripe of its last LLR, which it waits for
+  function automatic int unsigned stripe_of_beat(int unsigned position, int unsigned beat);
+    int unsigned last_cell;
+    last_cell = (beat + 1) * LlrsPerBeat - 1;
+    if (last_cell >= cells_of(position)) last_cell = cells_of(position) - 1;
+    return stripe_of_cell(position, last_cell);
+  endfunction
+
+  function automatic bit opens_span(int unsigned position, int unsigned beat);
+    if (beat + 1 >= out_beats_of(position)) return 1'b0;
+    return beat == 0 || stripe_of_beat(position, beat) != stripe_of_beat(position, beat - 1);
+  endfunction
+
+  function automatic bit closes_span(int unsigned position, int unsigned beat);
+    if (beat + 2 >= out_beats_of(position)) return 1'b1;
+    return stripe_of_beat(position, beat + 1) != stripe_of_beat(position, beat);
+  endfunction
+
+  // Beats of the latest window, or -1 unless every cycle of it lies in one span
+  // with m_axis_tready high
+  function automatic int window_beats();
+    int beats;
+    beats = 0;
+    for (int i = 0; i < RateWindow; i++) begin
+      if (window_span[i] < 0 || window_span[i] != window_span[0] || !window_ready[i]) return -1;
+      beats += int'(window_beat[i]);
+    end
+    return beats;
   endfunction
 
   function automatic int contexts_held(int now);
@@ -395,16 +448,48 @@ module tb_det_stall_monitor (
             idle_count[IdleClose]++;
           else if (out_beat == out_beats_of(position) - 1 && (level >= StatusDepth || now <= full_read + StatusRoom - 1))
             idle_count[IdleStatus]++;
-          else begin
-            idle_count[IdleProduced]++;
-            if (idle_strict)
-              fail($sformatf(
-                   "m_axis idle at cycle %0d inside page %0d of the phase, before beat %0d of %0d, with its LLRs produced",
-                   now,
-                   position,
-                   out_beat,
-                   out_beats_of(position)
-                   ));
+          else idle_count[IdleInside]++;
+        end
+      end
+
+      // Output rate inside a stripe. The page's last beat is timed by its close and
+      // the status FIFO instead.
+      begin : rate
+        bit beat;
+        int beats;
+        int cycle_span;
+        beat = m_tvalid && m_tready && position < order.size();
+        if (beat && opens_span(position, out_beat)) begin
+          span = spans_opened;
+          spans_opened++;
+          spans_checked++;
+        end
+        cycle_span = span;
+        if (beat && span >= 0 && closes_span(position, out_beat)) span = -1;
+        for (int i = RateWindow - 1; i > 0; i--) begin
+          window_span[i] = window_span[i-1];
+          window_ready[i] = window_ready[i-1];
+          window_beat[i] = window_beat[i-1];
+        end
+        window_span[0] = cycle_span;
+        window_ready[0] = m_tready;
+        window_beat[0] = beat;
+        beats = window_beats();
+        if (beats >= 0) begin
+          windows_checked++;
+          if (beats < fewest_beats) fewest_beats = beats;
+          if (beats < RateBeats) begin
+            windows_short++;
+            fail($sformatf(
+                 "m_axis sent %0d beats in cycles %0d to %0d with m_axis_tready high inside a stripe, %0d needed: page %0d of the phase, beat %0d of %0d next",
+                 beats,
+                 now - RateWindow + 1,
+                 now,
+                 RateBeats,
+                 position,
+                 out_beat + int'(beat),
+                 out_beats_of(position)
+                 ));
           end
         end
       end
@@ -459,9 +544,12 @@ module tb_det_stall_monitor (
         stall_count[CauseRingFull], full_cycles, stall_count[CauseZeroFill], stall_count[CauseHeld], stall_count[CauseLate],
         boundaries_checked);
     $display(
-        "m_axis idle inside pages: %0d of %0d cycles, before a new stripe %0d, page close %0d, status FIFO %0d, LLRs produced %0d; %0d last beats timed after a full FIFO",
-        idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleProduced], inside_cycles,
-        idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus], idle_count[IdleProduced], room_checked);
+        "m_axis idle inside pages: %0d of %0d cycles, before a new stripe %0d, page close %0d, status FIFO %0d, inside a stripe %0d; %0d last beats timed after a full FIFO",
+        idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleInside], inside_cycles,
+        idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus], idle_count[IdleInside], room_checked);
+    $display(
+        "m_axis rate: %0d stripes, %0d windows of %0d ready cycles inside a stripe, %0d of them with fewer than %0d beats, fewest beats in one %0d",
+        spans_checked, windows_checked, RateWindow, windows_short, RateBeats, windows_checked > 0 ? fewest_beats : 0);
   endfunction
 
 endmodule

@@ -49,7 +49,6 @@ module tb_det_top;
   int unsigned        page_cycles_max = 0;
   int unsigned        perf_skip = 2;
   int unsigned        carries = 0;
-  int unsigned        idle_strict = 0;
 
   task automatic read_config();
     int fd;
@@ -86,7 +85,6 @@ module tb_det_top;
         "page_cycles_max": page_cycles_max = number;
         "perf_skip": perf_skip = number;
         "carries": carries = number;
-        "idle_strict": idle_strict = number;
         default: fail({"config.txt: unknown key ", key});
       endcase
     end
@@ -259,8 +257,7 @@ module tb_det_top;
       .eq_start(u_dut.u_equalizer.start),
       .eq_start_stripe(u_dut.u_equalizer.start_stripe),
       .eq_start_last(u_dut.u_equalizer.start_last),
-      .eq_rd_done(u_dut.u_equalizer.rd_done),
-      .idle_strict(idle_strict != 0)
+      .eq_rd_done(u_dut.u_equalizer.rd_done)
   );
 
   // Ports in reset and unknown values
