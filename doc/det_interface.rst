@@ -151,7 +151,7 @@ case                                               outcome
 =================================================  ====================================================================================
 STATUS read in the cycle a status is pushed        the read returns the older word (or 0 if the FIFO was empty) and the push is kept
 STATUS read of a full FIFO while a page waits      the read makes room, and the waiting page's last beat is offered from the second cycle after the access phase
-SUBMIT in the cycle a job leaves a full queue     the submit is refused, because the queue is judged before the job leaves
+SUBMIT in the cycle a job leaves a full queue      the submit is refused, because the queue is judged before the job leaves
 beat with tuser while both contexts are held       the beat waits (s_axis_tready low) until the oldest page's status is queued
 page of S = 1 behind a page of S = 3               the later page waits in its last stage's ring until the earlier page has left
 reset during a page's output                       the page ends without its last beat and no status is queued

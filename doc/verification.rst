@@ -176,6 +176,14 @@ reset_while_decoding                      reset with a frame decoding           
 reset_while_outputting                    reset with a frame being sent                                      reset_outputting
 ========================================  =================================================================  ======================================================
 
+Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+
+Read detector
+-------------
+
+The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
+
+=================  ==================================================  ============================================
 level              what it checks                                      expected values
 =================  ==================================================  ============================================
 model tests        channel, equalizer, estimates, row detector and     the floating-point detector, hand-worked
@@ -202,6 +210,8 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` also builds tb_det_top with dv/cover/tsr_det_cover.sv bound into tsr_det_top and runs every det_* case on it, after the det_row and det_chain unit tests. The counting rules and the targets are those of the decoder, and the runner prints the read detector's files as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --detector`` runs only the read detector's unit tests and cases.
+
+The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
 
 The read detector's cover points are SVA cover properties in dv/cover/tsr_det_cover.sv, bound into tsr_det_top. A page's shape, S, taps, weights and gain are read from its job as the page opens, and stream events from the input's state.
 
@@ -238,15 +248,5 @@ Mutants
 ~~~~~~~
 
 The read detector's rows of "Mutants" (M31 to M54) are 24 faults drawn with ``--design detector``, 12 from each pool. A row of the row detector names its unit test (det_row), and every other row names det_top, the detector's top-level cases, which the mutant runner takes in turn against the mutated copy. ``make mutants`` runs them with the decoder's rows.
-In the last run of these rows 21 were killed, two are waived as equivalent at the ports (M50 and M52, each with its reason in the table), and M36 survived. M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol, but it has no equivalence proof yet and the detector share has no waiver left, so ``make mutants`` fails on it (see "Known issues"). On two cores the detector rows took 30 minutes, most of it in the three rows that pass every top-level case.
 
-The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
-=======
-Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
-
-Read detector
--------------
-
-The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
-
-=================  ==================================================  =====================================
+In the last run of these rows 21 were killed and two are waived as equivalent at the ports (M50 and M52, each with its reason in the table). M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol. The mutant runner proves this with a SymbiYosys miter of the register block and its mutated copy under the APB protocol (dv/mutants/equiv), and counts the row as proved equivalent.
