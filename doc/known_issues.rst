@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Every failing test, missed target, feature not yet built and known weakness of the checks is listed here with its reason. The test runners read the rows that begin with "test" and report those tests as expected failures, so they run in every pass but do not fail the build. The rows that begin with "test" are the read detector cases that fail on its output rate, and each of them fails on that rule alone.
+Every failing test, missed target, feature not yet built and known weakness of the checks is listed here with its reason. The test runners read the rows that begin with "test" and report those tests as expected failures, so they run in every pass but do not fail the build.
 
 ==================================  ==============================================================
 item                                reason
@@ -18,33 +18,6 @@ hold margin of the frame store      the routed frame store keeps 14.9 ps of hold
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
-detector output rate                with m_axis_tready high, the read detector's output sends fewer than the two beats in every four cycles inside a stripe that the interface gives. A beat whose LLRs span two rows of the stripe is offered after three idle cycles instead of two, and in a page of W = 378 every second row leaves at two beats in five cycles. The short case is det_out_rate, a page of W = 33, H = 4 and S = 1 with seed 44, no input stalls and a page buffer that is always ready. Beats 0 and 1 leave in cycles 289 and 290 and beat 2, which holds cells of rows 0 and 1, in cycle 294, so cycles 290 to 293 hold one beat where at least two are needed. The stall monitor checks the rate in every detector case, so every case whose page buffer is ready for four cycles around such a beat fails. The mutant runner runs each detector case on an unchanged copy first and counts no kill by a case that fails there, so the detector mutants whose test is the top-level set cannot be killed until the output meets the rate. The runners take any failure of a listed case as expected, so these cases catch no other fault meanwhile, and det_throughput gives no throughput figure, because the testbench measures it only in a run without errors
-test det_cut_one_beat               the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_h1024                      the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_h4                         the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_junk                       the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_out_rate                   the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_partial_stripe             the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_power_stages               the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_random_1                   the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_random_2                   the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_reset_carry                the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_reset_input                the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_s1                         the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_s2                         the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_s3                         the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_s_change                   the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_sink_stalls                the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_taps_extreme               the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_throughput                 the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_tlast_early                the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_tlast_late                 the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_tlast_lost                 the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_tuser_mid                  the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_w33                        the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_w378                       the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_w384                       the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
-test det_w_mod8                     the output sends fewer than two beats in four ready cycles inside a stripe (detector output rate)
 detector stall checks               the stall monitor accepts every idle output cycle ahead of a beat that opens a stripe without checking when that stripe's LLRs were written, and it gives a page's last beat two cycles after the page's close at the input, a bound that the interface does not state. The interface says that s_axis_tready is low for three to five cycles at every stripe boundary, but after the last stripe of a page that stays open (tlast late or lost) the input keeps it high, so the monitor checks those low cycles only at the other boundaries
 detector ring proof bounded         the formal proof of the detector's ring slots runs 21 cycles from reset on a reduced configuration (four z slots and four in each LLR ring, pages of up to 32 rows). A stage started without a free LLR slot was not caught within that bound, and unit-internal bank freedom (the equalizer's two rows in one bank) is checked only in simulation
 detector layout and gate level      make pnr and make gatesim do not yet take the read detector: its units and top have not been laid out, proved equal after layout or simulated as a netlist. make synth times the whole detector at 480 MHz

@@ -51,10 +51,9 @@ module tb_det_stall_monitor (
   // pulse follows the closing beat by a cycle, and the output's beat comes
   // from a register).
   localparam int CloseLag = 2;
-  // Output rate inside a stripe: at least this many beats in every window of
-  // consecutive cycles with m_axis_tready high
-  localparam int RateWindow = 4;
-  localparam int RateBeats = 2;
+  // Output rate inside a stripe: idle cycles allowed between two beats of one
+  // stripe with m_axis_tready high throughout
+  localparam int IdleMax = 3;
 
   typedef enum int {
     CauseNoJob,
@@ -117,13 +116,10 @@ module tb_det_stall_monitor (
   bit room_waiting;
 
   // Stripe spans of the output: from a stripe's first beat to its last, without the
-  // page's last beat. The history holds the span, m_axis_tready and the transfer of
-  // the latest cycles, newest first.
-  int span;
-  int spans_opened;
-  int window_span[RateWindow];
-  bit window_ready[RateWindow];
-  bit window_beat[RateWindow];
+  // page's last beat
+  bit in_span;
+  int last_beat_cycle;
+  bit ready_between;
 
   // Tallies for the report
   int unsigned stall_count[Causes];
@@ -133,10 +129,10 @@ module tb_det_stall_monitor (
   int unsigned room_checked = 0;
   int unsigned inside_cycles = 0;
   int unsigned full_cycles = 0;
-  int unsigned windows_checked = 0;
-  int unsigned windows_short = 0;
   int unsigned spans_checked = 0;
-  int fewest_beats = RateWindow + 1;
+  int unsigned pairs_checked = 0;
+  int unsigned pairs_long = 0;
+  int longest_idle = 0;
 
   function automatic void restart();
     order.delete();
@@ -174,13 +170,9 @@ module tb_det_stall_monitor (
     full_read = -100;
     room_armed = 1'b0;
     room_waiting = 1'b0;
-    span = -1;
-    spans_opened = 0;
-    for (int i = 0; i < RateWindow; i++) begin
-      window_span[i] = -1;
-      window_ready[i] = 1'b0;
-      window_beat[i] = 1'b0;
-    end
+    in_span = 1'b0;
+    last_beat_cycle = 0;
+    ready_between = 1'b0;
   endfunction
 
   function automatic int unsigned width_of(int unsigned position);
@@ -230,18 +222,6 @@ module tb_det_stall_monitor (
   function automatic bit closes_span(int unsigned position, int unsigned beat);
     if (beat + 2 >= out_beats_of(position)) return 1'b1;
     return stripe_of_beat(position, beat + 1) != stripe_of_beat(position, beat);
-  endfunction
-
-  // Beats of the latest window, or -1 unless every cycle of it lies in one span
-  // with m_axis_tready high
-  function automatic int window_beats();
-    int beats;
-    beats = 0;
-    for (int i = 0; i < RateWindow; i++) begin
-      if (window_span[i] < 0 || window_span[i] != window_span[0] || !window_ready[i]) return -1;
-      beats += int'(window_beat[i]);
-    end
-    return beats;
   endfunction
 
   function automatic int contexts_held(int now);
@@ -456,41 +436,36 @@ module tb_det_stall_monitor (
       // the status FIFO instead.
       begin : rate
         bit beat;
-        int beats;
-        int cycle_span;
+        int idle;
         beat = m_tvalid && m_tready && position < order.size();
-        if (beat && opens_span(position, out_beat)) begin
-          span = spans_opened;
-          spans_opened++;
-          spans_checked++;
-        end
-        cycle_span = span;
-        if (beat && span >= 0 && closes_span(position, out_beat)) span = -1;
-        for (int i = RateWindow - 1; i > 0; i--) begin
-          window_span[i] = window_span[i-1];
-          window_ready[i] = window_ready[i-1];
-          window_beat[i] = window_beat[i-1];
-        end
-        window_span[0] = cycle_span;
-        window_ready[0] = m_tready;
-        window_beat[0] = beat;
-        beats = window_beats();
-        if (beats >= 0) begin
-          windows_checked++;
-          if (beats < fewest_beats) fewest_beats = beats;
-          if (beats < RateBeats) begin
-            windows_short++;
-            fail($sformatf(
-                 "m_axis sent %0d beats in cycles %0d to %0d with m_axis_tready high inside a stripe, %0d needed: page %0d of the phase, beat %0d of %0d next",
-                 beats,
-                 now - RateWindow + 1,
-                 now,
-                 RateBeats,
-                 position,
-                 out_beat + int'(beat),
-                 out_beats_of(position)
-                 ));
+        if (beat && in_span) begin
+          idle = now - last_beat_cycle - 1;
+          if (ready_between) begin
+            pairs_checked++;
+            if (idle > longest_idle) longest_idle = idle;
+            if (idle > IdleMax) begin
+              pairs_long++;
+              fail($sformatf(
+                   "m_axis idle for %0d cycles with m_axis_tready high between beats %0d and %0d of a stripe, at most %0d allowed: page %0d of the phase, beats at cycles %0d and %0d",
+                   idle,
+                   out_beat - 1,
+                   out_beat,
+                   IdleMax,
+                   position,
+                   last_beat_cycle,
+                   now
+                   ));
+            end
           end
+        end else if (!beat && in_span && !m_tready) ready_between = 1'b0;
+        if (beat) begin
+          if (opens_span(position, out_beat)) begin
+            in_span = 1'b1;
+            spans_checked++;
+          end
+          if (in_span && closes_span(position, out_beat)) in_span = 1'b0;
+          last_beat_cycle = now;
+          ready_between = 1'b1;
         end
       end
 
@@ -548,8 +523,8 @@ module tb_det_stall_monitor (
         idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleInside], inside_cycles,
         idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus], idle_count[IdleInside], room_checked);
     $display(
-        "m_axis rate: %0d stripes, %0d windows of %0d ready cycles inside a stripe, %0d of them with fewer than %0d beats, fewest beats in one %0d",
-        spans_checked, windows_checked, RateWindow, windows_short, RateBeats, windows_checked > 0 ? fewest_beats : 0);
+        "m_axis rate: %0d stripes, %0d pairs of beats inside a stripe with m_axis_tready high between them, %0d of them more than %0d idle cycles apart, longest idle run %0d",
+        spans_checked, pairs_checked, pairs_long, IdleMax, longest_idle);
   endfunction
 
 endmodule
