@@ -21,8 +21,7 @@ module tb_det_stall_monitor (
     input logic        eq_start,
     input logic  [7:0] eq_start_stripe,
     input logic        eq_start_last,
-    input logic        eq_rd_done,
-    input logic        idle_strict
+    input logic        eq_rd_done
 );
   import tb_pkg::*;
   import tb_det_pkg::*;
@@ -52,6 +51,9 @@ module tb_det_stall_monitor (
   // pulse follows the closing beat by a cycle, and the output's beat comes
   // from a register).
   localparam int CloseLag = 2;
+  // Output rate inside a stripe: idle cycles allowed between two beats of one
+  // stripe with m_axis_tready high throughout
+  localparam int IdleMax = 3;
 
   typedef enum int {
     CauseNoJob,
@@ -68,7 +70,7 @@ module tb_det_stall_monitor (
     IdleStripe,
     IdleClose,
     IdleStatus,
-    IdleProduced,
+    IdleInside,
     Idles
   } idle_t;
 
@@ -113,6 +115,12 @@ module tb_det_stall_monitor (
   bit room_armed;
   bit room_waiting;
 
+  // Stripe spans of the output: from a stripe's first beat to its last, without the
+  // page's last beat
+  bit in_span;
+  int last_beat_cycle;
+  bit ready_between;
+
   // Tallies for the report
   int unsigned stall_count[Causes];
   int unsigned idle_count[Idles];
@@ -121,6 +129,10 @@ module tb_det_stall_monitor (
   int unsigned room_checked = 0;
   int unsigned inside_cycles = 0;
   int unsigned full_cycles = 0;
+  int unsigned spans_checked = 0;
+  int unsigned pairs_checked = 0;
+  int unsigned pairs_long = 0;
+  int longest_idle = 0;
 
   function automatic void restart();
     order.delete();
@@ -158,6 +170,9 @@ module tb_det_stall_monitor (
     full_read = -100;
     room_armed = 1'b0;
     room_waiting = 1'b0;
+    in_span = 1'b0;
+    last_beat_cycle = 0;
+    ready_between = 1'b0;
   endfunction
 
   function automatic int unsigned width_of(int unsigned position);
@@ -189,6 +204,24 @@ module tb_det_stall_monitor (
 
   function automatic int unsigned out_beats_of(int unsigned position);
     return (cells_of(position) + LlrsPerBeat - 1) / LlrsPerBeat;
+  endfunction
+
+  // Stripe of output beat b: the stripe of its last LLR, which it waits for
+  function automatic int unsigned stripe_of_beat(int unsigned position, int unsigned beat);
+    int unsigned last_cell;
+    last_cell = (beat + 1) * LlrsPerBeat - 1;
+    if (last_cell >= cells_of(position)) last_cell = cells_of(position) - 1;
+    return stripe_of_cell(position, last_cell);
+  endfunction
+
+  function automatic bit opens_span(int unsigned position, int unsigned beat);
+    if (beat + 1 >= out_beats_of(position)) return 1'b0;
+    return beat == 0 || stripe_of_beat(position, beat) != stripe_of_beat(position, beat - 1);
+  endfunction
+
+  function automatic bit closes_span(int unsigned position, int unsigned beat);
+    if (beat + 2 >= out_beats_of(position)) return 1'b1;
+    return stripe_of_beat(position, beat + 1) != stripe_of_beat(position, beat);
   endfunction
 
   function automatic int contexts_held(int now);
@@ -395,17 +428,44 @@ module tb_det_stall_monitor (
             idle_count[IdleClose]++;
           else if (out_beat == out_beats_of(position) - 1 && (level >= StatusDepth || now <= full_read + StatusRoom - 1))
             idle_count[IdleStatus]++;
-          else begin
-            idle_count[IdleProduced]++;
-            if (idle_strict)
+          else idle_count[IdleInside]++;
+        end
+      end
+
+      // Output rate inside a stripe. The page's last beat is timed by its close and
+      // the status FIFO instead.
+      begin : rate
+        bit beat;
+        int idle;
+        beat = m_tvalid && m_tready && position < order.size();
+        if (beat && in_span) begin
+          idle = now - last_beat_cycle - 1;
+          if (ready_between) begin
+            pairs_checked++;
+            if (idle > longest_idle) longest_idle = idle;
+            if (idle > IdleMax) begin
+              pairs_long++;
               fail($sformatf(
-                   "m_axis idle at cycle %0d inside page %0d of the phase, before beat %0d of %0d, with its LLRs produced",
-                   now,
-                   position,
+                   "m_axis idle for %0d cycles with m_axis_tready high between beats %0d and %0d of a stripe, at most %0d allowed: page %0d of the phase, beats at cycles %0d and %0d",
+                   idle,
+                   out_beat - 1,
                    out_beat,
-                   out_beats_of(position)
+                   IdleMax,
+                   position,
+                   last_beat_cycle,
+                   now
                    ));
+            end
           end
+        end else if (!beat && in_span && !m_tready) ready_between = 1'b0;
+        if (beat) begin
+          if (opens_span(position, out_beat)) begin
+            in_span = 1'b1;
+            spans_checked++;
+          end
+          if (in_span && closes_span(position, out_beat)) in_span = 1'b0;
+          last_beat_cycle = now;
+          ready_between = 1'b1;
         end
       end
 
@@ -459,9 +519,12 @@ module tb_det_stall_monitor (
         stall_count[CauseRingFull], full_cycles, stall_count[CauseZeroFill], stall_count[CauseHeld], stall_count[CauseLate],
         boundaries_checked);
     $display(
-        "m_axis idle inside pages: %0d of %0d cycles, before a new stripe %0d, page close %0d, status FIFO %0d, LLRs produced %0d; %0d last beats timed after a full FIFO",
-        idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleProduced], inside_cycles,
-        idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus], idle_count[IdleProduced], room_checked);
+        "m_axis idle inside pages: %0d of %0d cycles, before a new stripe %0d, page close %0d, status FIFO %0d, inside a stripe %0d; %0d last beats timed after a full FIFO",
+        idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleInside], inside_cycles,
+        idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus], idle_count[IdleInside], room_checked);
+    $display(
+        "m_axis rate: %0d stripes, %0d pairs of beats inside a stripe with m_axis_tready high between them, %0d of them more than %0d idle cycles apart, longest idle run %0d",
+        spans_checked, pairs_checked, pairs_long, IdleMax, longest_idle);
   endfunction
 
 endmodule
