@@ -66,14 +66,14 @@ beat with no page open   accepted and discarded if it has no tuser
 
 A page's length error is known only when the input closes the page, at its tlast or at the next tuser. A page's last output beat and its status wait until then, so after a lost tlast the page's last beat leaves only after the next page has started.
 
-s_axis_tready comes from a register. Besides the cases above, the input holds it low while the pipeline has no room for more rows of the page (the raw ring is full) and while it writes zero samples after an early end. Inside a page it is never low for any other reason. The hand-over of raw slots counts as such room: at every stripe boundary s_axis_tready is low for three to five cycles while the completed slot is passed on and the next one is taken (five when the stripe's last row ends in a short tail word).
+s_axis_tready comes from a register. Besides the cases above, the input holds it low while the pipeline has no room for more rows of the page (the raw ring is full) and while it writes zero samples after an early end. Inside a page it is never low for any other reason. The hand-over of raw slots counts as such room: at every stripe boundary s_axis_tready is low for four or five cycles while the completed slot is passed on and the next one is taken (five when the stripe's last row ends in a short tail word).
 
 Output stream
 -------------
 
 The output carries the page's LLRs o(r, c) in the same raster order, twelve a beat: LLR q = r W + c is in beat floor(q / 12), at tdata[5u+4:5u] with u = q mod 12, as 5-bit two's complement. Bits 63:60 and the lanes past the page's last cell are zero. A page has ceil(H W / 12) beats, with m_axis_tuser high on the first and m_axis_tlast high on the last. With H = n and W = 6n this is exactly one decoder input frame.
 
-Pages leave in the order in which they opened. The output never inserts idle cycles inside a page except when the pipeline has not yet produced the next LLRs, and it holds a beat while m_axis_tready is low.
+Pages leave in the order in which they opened. The output holds a beat while m_axis_tready is low. It takes each stripe whole into a transposition buffer and sends it from there eight cells of one row at a time, so a row's short tail word costs as much as a full one. With m_axis_tready high, at most three idle cycles pass between two beats of one stripe. Inside a page the output is otherwise idle only while the pipeline has not yet produced the next stripe, and before the page's last beat as the Status section describes.
 
 Registers
 ---------
@@ -151,7 +151,7 @@ case                                               outcome
 =================================================  ====================================================================================
 STATUS read in the cycle a status is pushed        the read returns the older word (or 0 if the FIFO was empty) and the push is kept
 STATUS read of a full FIFO while a page waits      the read makes room, and the waiting page's last beat is offered from the second cycle after the access phase
-SUBMIT in the cycle a job leaves a full queue     the submit is refused, because the queue is judged before the job leaves
+SUBMIT in the cycle a job leaves a full queue      the submit is refused, because the queue is judged before the job leaves
 beat with tuser while both contexts are held       the beat waits (s_axis_tready low) until the oldest page's status is queued
 page of S = 1 behind a page of S = 3               the later page waits in its last stage's ring until the earlier page has left
 reset during a page's output                       the page ends without its last beat and no status is queued

@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Every failing test, missed target, feature not yet built and known weakness of the checks is listed here with its reason. The test runners read the rows that begin with "test" and report those tests as expected failures, so they run in every pass but do not fail the build. No row begins with "test" at present, because every test passes.
+Every failing test, missed target, feature not yet built and known weakness of the checks is listed here with its reason. The test runners read the rows that begin with "test" and report those tests as expected failures, so they run in every pass but do not fail the build.
 
 ==================================  ==============================================================
 item                                reason
@@ -17,10 +17,8 @@ release layout incomplete           the release run of make pnr did not finish t
 hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
-status beat after a full queue      the interface says that after a STATUS read of a full status queue the waiting status beat can transfer from the next cycle. A reading of the output found it offered one cycle later. No test checks that cycle, and the sentence or the design is still to be corrected
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
-detector input and output stalls    the read detector's testbench checks every output beat, status word and stage LLR, but not that s_axis_tready is low only for the reasons the interface allows or that the output inserts no idle cycle inside a page. Only the throughput case bounds them, as cycles a page
-detector channel across a reset     at a block reset the testbench's read channel drops its beat and goes on with the next phase's pages, led by beats without tuser. A channel that holds a page's first beat through the reset, and the pairing of that beat with a job after it, is not tested
+detector stall checks               the stall monitor accepts every idle output cycle ahead of a beat that opens a stripe without checking when that stripe's LLRs were written, and it gives a page's last beat two cycles after the page's close at the input, a bound that the interface does not state. The interface says that s_axis_tready is low for three to five cycles at every stripe boundary, but after the last stripe of a page that stays open (tlast late or lost) the input keeps it high, so the monitor checks those low cycles only at the other boundaries
 detector ring proof bounded         the formal proof of the detector's ring slots runs 21 cycles from reset on a reduced configuration (four z slots and four in each LLR ring, pages of up to 32 rows). A stage started without a free LLR slot was not caught within that bound, and unit-internal bank freedom (the equalizer's two rows in one bank) is checked only in simulation
 detector layout and gate level      make pnr and make gatesim do not yet take the read detector: its units and top have not been laid out, proved equal after layout or simulated as a netlist. make synth times the whole detector at 480 MHz
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little

@@ -61,6 +61,8 @@ A case is a JSON file in dv/tests/cases that names the jobs, their modes and fra
 
 The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, frames that lose their tlast or carry a tuser beat inside (err_tlast_missing, err_tuser_mid_frame), aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows, and that every status word is queued in the cycle after its status beat. It counts the sample buffers held exactly as that chapter does, so the frame of a job aborted before the frame opened holds none, and it fails a run in which the input takes a beat between frames while both buffers are held and the waiting job is not aborted. The job tracker follows a frame closed by a tuser beat and the held beat that opens the next frame. The model's framing decides which beats each job receives, so a case whose frames are cut short or merged checks the tag, mode and status of every later frame. The tracker cannot tell when the input takes a held beat that also carries tlast, so no top-level case sends one. In the cases out_ready_frame_hold and out_ready_short_hold (a hold of 20 cycles) the page buffer checks that the first four beats after every hold transfer in consecutive cycles, and out_ready_toggle toggles m_axis_tready every cycle.
 
+A status monitor keeps its own count of the status queue from the ports, a word for every status beat and one less for every STATUS read that returns VALID. It leaves out the words of aborted jobs, which come without a beat, so a count of eight always means a full queue. After every STATUS read of a full queue, in every case, a status beat must not transfer in the next cycle. If the frame's data beats had all left before the read and m_axis_tready is high two cycles after it, the status beat must transfer in exactly that cycle. The case host_status_full_beat fills the queue with eight words, lets the ninth frame's data beats leave, reads STATUS once and fails unless that beat was timed.
+
 In some random cases (host_random_nowait_*) the host submits without reading LEVEL first, so submits meet a full job queue at random times. The host expects a refusal exactly when the job tracker counts four queued jobs before the edge of the transfer, so a job that leaves the queue in that cycle does not make room yet, and it checks SUBMIT_OVF after every burst of attempts. A refused job is offered again until it is taken, so every job still posts one status, and a case that saw no refusal fails.
 
 The sweep cases (host_random_sweep_*) draw each job's whole mode from the legal ranges: n from 32 to 63, every r and p, caps from 1 to 16, early stop and bypass on or off, a bypass threshold within one of a word minimum of the frame, and random alpha and beta tables. ``dv/run_tests.py --sweep N``, with the simulator options that ``make test-top`` passes, runs them again with N further seeds each, which is too long for CI.
@@ -174,6 +176,14 @@ reset_while_decoding                      reset with a frame decoding           
 reset_while_outputting                    reset with a frame being sent                                      reset_outputting
 ========================================  =================================================================  ======================================================
 
+Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+
+Read detector
+-------------
+
+The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
+
+=================  ==================================================  ============================================
 level              what it checks                                      expected values
 =================  ==================================================  ============================================
 model tests        channel, equalizer, estimates, row detector and     the floating-point detector, hand-worked
@@ -188,12 +198,22 @@ coverage           lines, branches and the cover points below          the targe
 
 The top-level testbench tb_det_top drives the block through an APB host model, a read channel source and a page buffer sink with random and long stalls. A scoreboard compares every output beat and status word, a monitor compares every LLR that each stage writes with the model, a probe counts the RAM chip enables, and a cycle watchdog fails a case that stops making progress. ``make test`` runs the cases in the simulator.
 
+A stall monitor runs in every case and gives each cycle of s_axis_tready low a cause that the chapter "Read detector interface specification" allows. Outside a page the causes are no queued job, both page contexts held (a context is free again from the second cycle after its page's last output beat), the cycle after a held tuser beat was taken, and a zero fill, which lasts until the input reports the last stripe of the page done. Inside a page they are the hand-over of a raw slot, up to five cycles after the beat that completes a stripe, and a full raw ring. The monitor does not take the sequencer's word for a full ring. It counts the stripes that the input completes and the slots that the equalizer releases (a stripe's slot once the equalizer has read the next stripe, or the stripe itself if it is the page's last), and it accepts a wait of the input for raw_wr_ok only while all four slots are held or for two cycles after. Because s_axis_tready comes from a register, a cause in the cycle before also explains a stall. The monitor also fails a beat taken with no page open while no job is queued or both contexts are held, and it checks that s_axis_tready is low for the first three cycles after every stripe boundary. The last stripe of a page that stays open (tlast late or lost) is left out, because the beats after it are dropped or held and need no slot.
+
+On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that holds the first LLRs of a stripe, ahead of the last beat until two cycles after the input closed the page, and ahead of the last beat while the status FIFO is full. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. The output's rate inside a stripe is checked in every case. A stripe's beats run from its first beat (the first beat whose last LLR lies in the stripe) to its last, and between two consecutive beats of a stripe the output may be idle for at most three cycles when m_axis_tready is high in every cycle between them, as the interface states. The page's last beat is left out, because its close and the status FIFO time it. A pair with m_axis_tready low in any cycle between its beats is not checked, so det_sink_toggle and det_random_3, whose sinks toggle m_axis_tready, check no pair. Each case reports the pairs checked and the longest idle run seen. In a run of every det_* case the longest was three cycles in 14 cases, det_out_rate, det_w33 and det_w378 among them, and two or fewer in the rest. With the bound lowered to two idle cycles, exactly those 14 failed and the other 29 passed (det_out_rate first in its page of W = 33, with beats at cycles 290 and 294). The case det_out_rate runs a page of W = 33 and one of W = 378 with no stalls on either stream, so the output runs at its own rate in both. The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
+
+At a block reset the read channel drops its beat and goes on with the next phase's pages, unless the first page of that phase is marked to carry. The channel then offers that page's first beat as soon as the phase before has sent its pages and holds it through the reset, as a channel that is not reset would. The case det_reset_carry does this twice. The first time, a job is queued behind two pages that hold both contexts, so the beat waits for a context and the job is lost with the reset. The second time, no job is queued. Each time the beat must wait through the reset and then open its page with the first job submitted after it, which the scoreboard and the status word check, and the case fails unless both beats were held through their resets.
+
+A page that the input leaves open, because it was cut or lost its tlast, takes the junk beats ahead of the next page's tuser beat as its own data, up to its length and up to a junk beat with tlast, which closes it. The case generator builds the page's expected samples and length error in the same way, and det_cut_junk has such junk close a cut page early, at exactly its length (no length error), never (the tuser beat cuts it), and after a lost tlast.
+
 The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
 
 Coverage
 ~~~~~~~~
 
 ``make coverage`` also builds tb_det_top with dv/cover/tsr_det_cover.sv bound into tsr_det_top and runs every det_* case on it, after the det_row and det_chain unit tests. The counting rules and the targets are those of the decoder, and the runner prints the read detector's files as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --detector`` runs only the read detector's unit tests and cases.
+
+The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
 
 The read detector's cover points are SVA cover properties in dv/cover/tsr_det_cover.sv, bound into tsr_det_top. A page's shape, S, taps, weights and gain are read from its job as the page opens, and stream events from the input's state.
 
@@ -230,15 +250,5 @@ Mutants
 ~~~~~~~
 
 The read detector's rows of "Mutants" (M31 to M54) are 24 faults drawn with ``--design detector``, 12 from each pool. A row of the row detector names its unit test (det_row), and every other row names det_top, the detector's top-level cases, which the mutant runner takes in turn against the mutated copy. ``make mutants`` runs them with the decoder's rows.
-In the last run of these rows 21 were killed, two are waived as equivalent at the ports (M50 and M52, each with its reason in the table), and M36 survived. M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol, but it has no equivalence proof yet and the detector share has no waiver left, so ``make mutants`` fails on it (see "Known issues"). On two cores the detector rows took 30 minutes, most of it in the three rows that pass every top-level case.
 
-The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
-=======
-Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
-
-Read detector
--------------
-
-The read detector (tsr_det_top) is checked at the same levels as the decoder, with its own model, testbenches and cases. Its expected values come from the bit-exact model of the chapter "Read detector algorithm" (dv/det_model), and its register, stream and job behaviour from the chapter "Read detector interface specification", coded by hand in the testbench.
-
-=================  ==================================================  =====================================
+In the last run of these rows 21 were killed and two are waived as equivalent at the ports (M50 and M52, each with its reason in the table). M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol. The mutant runner proves this with a SymbiYosys miter of the register block and its mutated copy under the APB protocol (dv/mutants/equiv), and counts the row as proved equivalent.

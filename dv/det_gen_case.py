@@ -22,9 +22,13 @@ A case is a JSON object:
               positive, or "lost"), cut (the next page's first beat comes
               after this many beats, so it cuts the page), one_beat (the
               first beat carries tlast too), junk (beats without tuser ahead
-              of the page), delay (idle cycles ahead of it), gate (it waits
-              for the host's "go N") and garbage (false leaves the ignored
-              lanes of the last beat at zero)
+              of the page, data of a page still open before it), delay
+              (idle cycles ahead of it), gate (it waits
+              for the host's "go N"), garbage (false leaves the ignored
+              lanes of the last beat at zero) and carry (true on the first
+              page of a phase after the first: the read channel offers its
+              first beat once the phase before has sent its pages, and holds
+              it through the reset that begins the page's phase)
   script      the host's script, a list of lines and {"submit": [page
               indices]} or "submit all" (the pages not yet submitted); the
               default submits every page and drains the statuses. A line may
@@ -192,11 +196,6 @@ def build_pages(case):
                 stream.append((0, int(t == tlast - 1), int(rng.integers(0, 1 << 63))))
         junk = [(0, int(rng.integers(0, 2)), int(rng.integers(0, 1 << 63))) for _ in range(int(page.get("junk", 0)))]
 
-        # Samples past the last beat taken read as zero
-        seen = y.reshape(-1).copy()
-        seen[8 * sent:] = 0
-        seen = seen.reshape(H, W)
-        result = model.detect_page(seen, mode)
         pages.append({
             "index": index,
             "phase": int(page.get("phase", 0)),
@@ -205,10 +204,40 @@ def build_pages(case):
             "junk": junk,
             "delay": int(page.get("delay", 0)),
             "gate": page.get("gate"),
-            "llr": result["llr"],
-            "out": model.output_beats(result["out"]),
-            "status": STATUS_VALID | (STATUS_LEN_ERR if len_err else 0) | (mode["tag"] & 0xFF),
+            "carry": bool(page.get("carry", False)),
+            "beats": beats,
+            "sent": sent,
+            "open": not last_flag,
+            "len_err": len_err,
         })
+
+    for index, page in enumerate(pages):
+        mode = page["mode"]
+        W, H = mode["W"], mode["H"]
+        taken = page["beats"][:page["sent"]]
+        len_err = page["len_err"]
+
+        # A page left open takes the next page's junk as its own beats until a
+        # junk beat with tlast closes it. Junk past the page's length is dropped
+        # as after a late tlast, and the tlast decides the length error.
+        following = pages[index + 1] if index + 1 < len(pages) else None
+        if page["open"] and following is not None and following["phase"] == page["phase"]:
+            position = page["sent"]
+            for _, last, data in following["junk"]:
+                if position < len(page["beats"]):
+                    taken.append(data)
+                position += 1
+                if last:
+                    len_err = position != len(page["beats"])
+                    break
+
+        # Samples past the last beat taken read as zero
+        taken = taken + [0] * (len(page["beats"]) - len(taken))
+        seen = model.input_samples(taken, W, H)
+        result = model.detect_page(seen, mode)
+        page["llr"] = result["llr"]
+        page["out"] = model.output_beats(result["out"])
+        page["status"] = STATUS_VALID | (STATUS_LEN_ERR if len_err else 0) | (mode["tag"] & 0xFF)
     return pages
 
 
@@ -289,12 +318,22 @@ def write_case(case, name, out_dir):
         "poll_max": poll[1],
         "page_cycles_max": perf.get("page_cycles_max", 0),
         "perf_skip": perf.get("skip", 2),
+        "carries": sum(1 for page in pages if page["carry"]),
     }
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for key, value in config.items():
             handle.write(f"{key} {value}\n")
 
     phases = sorted({page["phase"] for page in pages})
+    carried = {}
+    for page in pages:
+        if not page["carry"]:
+            continue
+        first = next(other for other in pages if other["phase"] == page["phase"])
+        if page["phase"] == 0 or first is not page or page["junk"] or page["delay"] or page["gate"] is not None:
+            raise ValueError(f"page {page['index']}: a carried page begins a later phase, without junk, delay or gate")
+        carried[page["phase"] - 1] = page["phase"]
+    phases = sorted(set(phases) | set(carried))
     with open(os.path.join(out_dir, "source.txt"), "w") as handle:
         for phase in phases:
             handle.write(f"p {phase}\n")
@@ -307,6 +346,8 @@ def write_case(case, name, out_dir):
                     handle.write(f"d {page['delay']}\n")
                 for user, last, data in page["junk"] + page["stream"]:
                     handle.write(f"b {user} {last} {data & BEAT_MASK:016x}\n")
+            if phase in carried:
+                handle.write(f"c {carried[phase]}\n")
 
     with open(os.path.join(out_dir, "out.txt"), "w") as handle:
         for phase in phases:
