@@ -46,6 +46,7 @@ module tb_det_page;
   int unsigned sink_long_max = 5000;
   int unsigned poll_min = 10;
   int unsigned poll_max = 200;
+  int unsigned carries = 0;
 
   // The keys of the RTL testbench's config.txt; throughput is not measured here, so a case
   // that asks for it fails rather than pass without the figure
@@ -83,6 +84,7 @@ module tb_det_page;
         "poll_max": poll_max = number;
         "page_cycles_max": if (number != 0) fail("the netlist run measures no throughput");
         "perf_skip": ;
+        "carries": carries = number;
         default: fail({"config.txt: unknown key ", key});
       endcase
     end
@@ -218,6 +220,9 @@ module tb_det_page;
   task automatic finish_test();
     if (!u_scoreboard.complete())
       fail($sformatf("%0d expected output beats never came", u_scoreboard.missing()));
+    if (u_read_channel.carried != carries)
+      fail($sformatf("the read channel held %0d first beats through a reset, the case has %0d", u_read_channel.carried,
+                     carries));
     if (error_count == 0 && u_scoreboard.beats_checked == 0) fail("no output beat was checked");
     $display("checked %0d output beats, %0d pages out, %0d status words, at cycle %0d",
              u_scoreboard.beats_checked, u_scoreboard.pages_done, u_host.statuses_read, tb_pkg::cycle);
