@@ -155,7 +155,11 @@ pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
 # The detector's top is laid out with one stage, set in its own file list, because the full top of
 # 570,000 cells is past what the flow and the final DRC check take on the build machine (see pnr/README.rst)
 pnr-tsr_det_top: PNR_RTL_F := pnr/tsr_det_one_stage.f
-pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30
+
+# As on the decoder's top, hold is repaired to 40 ps, because routing took 12 ps of the 30 ps margin
+# at BC, and the equivalence proof gets an hour, because it ran out of the default 30 minutes
+pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
+pnr-tsr_det_top: PNR_EQ_WALL := 3600
 
 .PHONY: pnr pnr-det
 pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_DET_UNITS))
