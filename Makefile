@@ -134,26 +134,67 @@ pnr-tsr_frame_store: PNR_FLOW_ARGS := CORE_UTILIZATION=25
 pnr-tsr_top: PNR_PARAMS := ENGINES=1
 pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
 
-.PHONY: pnr
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	@cat $(foreach u,$(PNR_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
-	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS)); \
+# The read detector's units, a stage and its top, smallest first (see pnr/README.rst)
+PNR_DET_UNITS ?= tsr_det_input tsr_det_fifo tsr_det_ring tsr_det_apb_regs tsr_det_output tsr_det_seq \
+  tsr_det_equalizer tsr_det_row_det tsr_det_stage tsr_det_top
+
+pnr-tsr_det_%: PNR_RTL_F := $(DET_RTL_F)
+
+# The FIFO is laid out as the job queue, the ring as the raw ring with its eight macros, and the
+# stage as stage 2, which also reads the LLRs of the stage before it
+pnr-tsr_det_fifo: PNR_PARAMS := WIDTH=346 DEPTH=2 PTR_W=1 COUNT_W=2
+pnr-tsr_det_ring: PNR_PARAMS := SLOTS=8 SLOT_W=3 DEPTH=128 ADDR_W=7 WIDTH=64 WR_PORTS=2 RD_PORTS=8
+pnr-tsr_det_ring: PNR_FLOW_ARGS := CORE_UTILIZATION=20
+pnr-tsr_det_output: PNR_FLOW_ARGS := CORE_UTILIZATION=25
+
+# The sequencer loads about 1,900 registers straight from its inputs, and their hold repair needs
+# more buffers than the default budget allows (see pnr/README.rst)
+pnr-tsr_det_seq: PNR_FLOW_ARGS := PNR_HOLD_BUFFER_PERCENT=100
+pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
+
+# The detector's top is laid out with one stage, set in its own file list, because the full top of
+# 570,000 cells is past what the flow and the final DRC check take on the build machine (see pnr/README.rst)
+pnr-tsr_det_top: PNR_RTL_F := pnr/tsr_det_one_stage.f
+
+# As on the decoder's top, hold is repaired to 40 ps, because routing took 12 ps of the 30 ps margin
+# at BC, and the equivalence proof gets an hour, because it ran out of the default 30 minutes
+pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
+pnr-tsr_det_top: PNR_EQ_WALL := 3600
+
+.PHONY: pnr pnr-det
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_DET_UNITS))
+	@cat $(foreach u,$(PNR_UNITS) $(PNR_DET_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS) $(PNR_DET_UNITS)); \
 	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
-# Gate-level simulation of the synthesized netlist: reset from X and five top-level cases (see dv/gate)
+pnr-det: $(addprefix pnr-,$(PNR_DET_UNITS))
+	@cat $(foreach u,$(PNR_DET_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/det_summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/det_summary.txt); total=$(words $(PNR_DET_UNITS)); \
+	  echo "pnr-det: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
+
+# Gate-level simulation of the synthesized netlists: reset from X and five top-level cases of the
+# decoder, reset from X and one page of the read detector (see dv/gate)
 GATESIM_DIR := $(BUILD)/gatesim
 GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
 GATESIM_CASES ?= p4_n63_r7 p5_n63_r5 p3_back_to_back_dr2 p3_bypass p3_abort_load
+GATESIM_DET_NETLIST ?= $(SYNTH_DIR)/$(DET_TOP).v
+GATESIM_DET_CASES ?= det_h63
 SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) $(SDC)
+DET_SYNTH_SOURCES := $(shell grep '^rtl/' $(DET_RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 
 $(GATESIM_NETLIST): $(SYNTH_SOURCES)
 	@mkdir -p $(@D)
 	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$@,ENGINES=4) > $(@D)/synth.log 2>&1 || { tail -n 30 $(@D)/synth.log; rm -f $@; exit 1; }
 
-# A synthesis failure leaves no netlist, and the runner then fails every run.
+$(GATESIM_DET_NETLIST): $(DET_SYNTH_SOURCES)
+	@mkdir -p $(@D)
+	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),$(SDC),$@,) > $(@D)/det_synth.log 2>&1 || { tail -n 30 $(@D)/det_synth.log; rm -f $@; exit 1; }
+
+# A synthesis failure leaves no netlist, and the runner then fails every run of that block.
 .PHONY: gatesim
 gatesim:
-	-@$(MAKE) --no-print-directory $(GATESIM_NETLIST)
-	@$(PYTHON) dv/gate/run_gatesim.py --netlist $(GATESIM_NETLIST) --cell-models '$(GATESIM_CELL_MODELS)' \
+	-@$(MAKE) --no-print-directory -k $(GATESIM_NETLIST) $(GATESIM_DET_NETLIST)
+	@$(PYTHON) dv/gate/run_gatesim.py --netlist $(GATESIM_NETLIST) --det-netlist $(GATESIM_DET_NETLIST) \
+	  --cell-models '$(GATESIM_CELL_MODELS)' \
 	  --build-template '$(GATESIM_BUILD_TEMPLATE)' --sim-template '$(GATESIM_SIM_TEMPLATE)' \
-	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES)
+	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES) $(GATESIM_DET_CASES)

@@ -12,8 +12,8 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)../syn/tsr.sdc)
 
-# RAM macros of the frame store, in the platform's views
-PNR_MACROS = fakeram7_256x32 fakeram_512x8 fakeregfile_128x64
+# RAM macros of the frame store and of the detector's rings, in the platform's views
+PNR_MACROS = fakeram7_256x32 fakeram_512x8 fakeregfile_128x64 fakeram7_128x64
 export ADDITIONAL_LEFS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
@@ -39,6 +39,11 @@ endif
 # detailed routing, which took up to 8 ps of hold at the fast corner
 export HOLD_SLACK_MARGIN ?= 30
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
+
+# Buffer budget of that repair, in percent of the instances. A block with many registers loaded
+# straight from its inputs needs more, because the ports' 50 ps minimum delay leaves each of them
+# short of hold at WC (see README.rst)
+export PNR_HOLD_BUFFER_PERCENT ?= 60
 
 # Slack per corner, port slack and unrouted nets, read by make pnr
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_report.tcl
