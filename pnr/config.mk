@@ -42,3 +42,7 @@ export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 
 # Slack per corner, port slack and unrouted nets, read by make pnr
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_report.tcl
+
+# The final DRC check takes the die in windows of up to this many um a side, one at a time, which
+# bounds its memory on the large blocks (see README.rst)
+export FINAL_DRC_WINDOW ?= 100
