@@ -129,6 +129,14 @@ PNR_DRC_EXE := $(shell command -v openroad)
 # The frame store is laid out at a lower utilization that leaves room for its RAM macros (see pnr/README.rst)
 pnr-tsr_frame_store: PNR_FLOW_ARGS := CORE_UTILIZATION=25
 
+# The candidate list of the selector shifts entries from register to register with little logic
+# between them, so hold repair needs more buffers there than the default budget allows
+pnr-tsr_cand_select: PNR_FLOW_ARGS := HOLD_BUFFER_PERCENT=100
+
+# Detailed routing took 12 ps of the 30 ps margin from the start input of the pattern syndromes at WC,
+# where it drives 61 loads, so its hold is repaired to 40 ps as on the top
+pnr-tsr_pattern_syn: PNR_FLOW_ARGS := HOLD_SLACK_MARGIN=40
+
 # The top is laid out with one engine, with room for the frame store's RAM macros, and its hold is
 # repaired to 40 ps because its routing took 11 ps of the 30 ps margin of the other blocks (see pnr/README.rst)
 pnr-tsr_top: PNR_PARAMS := ENGINES=1

@@ -38,6 +38,7 @@ endif
 # Hold is repaired to 30 ps, so that the routed block keeps the 20 ps that make pnr asks for after
 # detailed routing, which took up to 8 ps of hold at the fast corner
 export HOLD_SLACK_MARGIN ?= 30
+export HOLD_BUFFER_PERCENT ?= 60
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 
 # Slack per corner, port slack and unrouted nets, read by make pnr
