@@ -27,7 +27,17 @@ SYNTH_DIR := $(BUILD)/synth
 
 all: ci
 
-ci: lint test elab formal mutants coverage
+# CI runs its targets one after another, each runner on every core, so that no time-out depends on
+# how many other targets share the machine. A failed target does not stop the ones after it.
+CI_TARGETS := lint test elab formal mutants coverage
+
+ci:
+	@status=0; for target in $(CI_TARGETS); do \
+	  echo "ci: $$target starts"; begin=$$(date +%s); \
+	  $(MAKE) --no-print-directory -k $$target; code=$$?; \
+	  echo "ci: $$target ends with exit code $$code after $$(( $$(date +%s) - begin )) s"; \
+	  test $$code -eq 0 || status=1; \
+	done; exit $$status
 
 # Lint: every shipped build through Verilator -Wall and slang, and every file of rtl/ through Verible
 RTL_SOURCES := $(sort $(wildcard rtl/*.v rtl/*.vh rtl/sva/*.sv))
