@@ -1,7 +1,7 @@
 # Detector sequencer: ring ownership and bank freedom of every slot of every ring
 #
-# Bounded: 21 cycles, on a reduced configuration (3-bit stripe index, pages up to 32 rows,
-# four z slots and four slots per LLR ring), so that every ring wraps within the bound.
+# 1-induction on one watched slot, from the lemmas that det_seq_order proves (LEMMAS = 4096).
+# The cover tasks assert no lemma (LEMMAS = 0).
 [tasks]
 raw prove
 z prove
@@ -12,27 +12,30 @@ cover_raw cover
 cover_z cover
 
 [options]
-prove: mode bmc
-prove: depth 21
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 21
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-raw: read_slang -I . -G H_MAX=32 -G RING=0 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
-cover_raw: read_slang -I . -G H_MAX=32 -G RING=0 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
-z: read_slang -I . -G H_MAX=32 -G RING=1 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
-llr1: read_slang -I . -G H_MAX=32 -G RING=2 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
-llr2: read_slang -I . -G H_MAX=32 -G RING=3 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
-cover_z: read_slang -I . -G H_MAX=32 -G RING=1 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
-llr3: read_slang -I . -G H_MAX=32 -G RING=4 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+raw: read_slang -I . -G LEMMAS=4096 -G RING=0 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+z: read_slang -I . -G LEMMAS=4096 -G RING=1 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+llr1: read_slang -I . -G LEMMAS=4096 -G RING=2 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+llr2: read_slang -I . -G LEMMAS=4096 -G RING=3 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+llr3: read_slang -I . -G LEMMAS=4096 -G RING=4 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+cover_raw: read_slang -I . -G LEMMAS=0 -G RING=0 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
+cover_z: read_slang -I . -G LEMMAS=0 -G RING=1 tsr_det_seq.v tsr_fv_det_unit.sv tsr_fv_det_seq.sv --top tsr_fv_det_seq
 prep -top tsr_fv_det_seq
 flatten
 opt_clean
+wreduce
+opt -fast
 techmap t:$shiftx
+opt -fast
 setundef -anyseq
 
 [files]
