@@ -11,17 +11,15 @@ gate-level checks                   make gatesim runs the reset test and five to
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
 paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
 held one-beat frame                 the top-level job tracker cannot see when the input takes a held tuser beat that also carries tlast, so no top-level case sends one. The input checker, the formal proof of the input and the store unit testbench cover it
-final DRC check                     every block that the release run of make pnr finished fails the final DRC check, with tsr_input at 4, tsr_apb_regs at 2, tsr_status_fifo at 4, tsr_scheduler at 38, tsr_output at 26, tsr_lrb_sorter at 9, tsr_front_end at 28 and tsr_job_queue at 11 violations (metal, end-of-line and corner spacing). The router's own DRC report is clean on each of them, and their other checks pass. In an earlier run on the same RTL of those blocks, tsr_alg_lane had 8 and tsr_frame_store 237. The faults lie on the edges of the router's windows, which its own check passes; the best of two repairs tried by hand on tsr_alg_lane left 16 of 31 (layout README, section Final DRC check)
-final DRC check of the top          OpenROAD's check of the whole top with one engine needed more than 15 GB and did not finish on the 24 GB build machine, so make pnr failed the top without a count
-release layout incomplete           the release run of make pnr did not finish tsr_alg_lane, tsr_frame_store, tsr_pattern_syn, tsr_soft_out, tsr_xsyn_acc, tsr_cand_select, tsr_word_buf and tsr_engine before it was stopped, and the top with one engine was not laid out, because it must run alone after them and its final DRC check needs 8 to 20 GB. These blocks have no layout figures on the released RTL
-hold margin of the frame store      the routed frame store keeps 14.9 ps of hold slack at the fast corner, positive but below the 20 ps margin that covers the change from global to detailed routing
+final DRC check                     make pnr now checks the final layout in windows, each on tiles of 16 um and again on tiles moved by half a tile, and counts a fault only where both find it, because OpenROAD's checker reports end-of-line, notch and corner faults wherever its own tile edge cuts a net (the same routed layout gave 38, 28 or 4 faults as its grid moved, and none in one tile). Faults that only one tiling reports are kept in a report of their own. Sixteen decoder blocks laid out with this check pass it with no fault. The read detector's units were laid out before it and are listed under detector layout
+final DRC check of the top          the windowed check bounds the memory of the one-engine top's check, but that layout had not finished when these figures were taken, so the top has no final DRC count or port slack on the released RTL
+release layout incomplete           the latest make pnr run passed sixteen of the decoder's seventeen blocks (every leaf unit, the frame store and the engine), each routed, free of router and final DRC faults, with setup and 20 ps hold met at WC and BC and proved equal to its RTL. The top with one engine had not finished
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
 detector stall checks               the stall monitor accepts every idle output cycle ahead of a beat that opens a stripe without checking when that stripe's LLRs were written, and it gives a page's last beat two cycles after the page's close at the input, a bound that the interface does not state. The interface says that s_axis_tready is low for three to five cycles at every stripe boundary, but after the last stripe of a page that stays open (tlast late or lost) the input keeps it high, so the monitor checks those low cycles only at the other boundaries
-detector ring proof bounded         the formal proof of the detector's ring slots runs 21 cycles from reset on a reduced configuration (four z slots and four in each LLR ring, pages of up to 32 rows). A stage started without a free LLR slot was not caught within that bound, and unit-internal bank freedom (the equalizer's two rows in one bank) is checked only in simulation
-detector layout and gate level      make pnr and make gatesim do not yet take the read detector: its units and top have not been laid out, proved equal after layout or simulated as a netlist. make synth times the whole detector at 480 MHz
+detector layout                     make pnr lays out the detector's units and the top with one stage (570,701 cells and 58 macros at full size are past what the flow and the final DRC check take on the 24 GB build machine). Before the windowed final DRC check, tsr_det_input, tsr_det_apb_regs and tsr_det_fifo passed every check, tsr_det_equalizer, tsr_det_output, tsr_det_ring and tsr_det_seq failed only the old tiled check (198, 42, 76 and 72 faults, of the kind that the windowed check shows to be tile edges), the checks of tsr_det_row_det and tsr_det_stage did not finish, and the one-stage top's equivalence proof gave no answer in 30 minutes and its hold at BC was 18.4 ps. The runs with the windowed check and 40 ps hold repair on the top had not finished. Every detector block routed with no router DRC fault and met setup at both corners
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
-CI time                             make ci takes longer than the ten minutes aimed at, mostly in the mutants and coverage of both blocks
+CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. That takes far longer than the ten minutes aimed at (about 55 minutes on a machine shared with layout runs), mostly in the top-level cases, the mutants and coverage of both blocks
 ==================================  ==============================================================
