@@ -73,7 +73,8 @@ lint-verible:
 
 # Tests: model, unit testbenches, top level in both simulators
 test: test-model test-units test-top test-top-verilator
-	$(PYTHON) dv/det_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/det_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' \
+	  --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model dv/det_model

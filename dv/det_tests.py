@@ -4,7 +4,8 @@
 Each case is generated with dv/det_gen_case.py into build/det_tests/<name>/ and
 then simulated with tb_det_top. The simulator comes from the caller as in
 run_tests.py, and the verdict lines and the known-issues list are read the
-same way.
+same way. A case with "random_init" starts the block from random register
+contents, with the simulator's options from --random-init as in run_tests.py.
 """
 
 import argparse
@@ -20,6 +21,7 @@ from run_tests import ROOT, join_option_values, load_known_failures, read_verdic
 CASES = os.path.join("dv", "tests", "cases")
 FILE_LISTS = ["rtl/tsr_det.f", "dv/macros.f", "dv/det_checkers.f", "dv/det_tb/tb_det.f"]
 TOP = "tb_det_top"
+DUT = "tsr_det_top"
 TESTS_DIR = os.path.join("build", "det_tests")
 GEN_TIMEOUT = 900
 
@@ -49,6 +51,13 @@ def file_lists():
 def simulator_command(args, case, out_dir):
     seed = str(case.get("seed", 1))
     plusargs = [f"+case={out_dir}", f"+seed={seed}"]
+    init_seed = case.get("random_init")
+    if init_seed is not None:
+        template = getattr(args, "random_init", None)
+        if not template:
+            raise RuntimeError("the case asks for a random start state, but no --random-init option was given")
+        plusargs = shlex.split(template.replace("{seed}", str(init_seed)).replace("{module}", DUT)) + plusargs
+        plusargs.append(f"+random_init={init_seed}")
     lists = file_lists()
     if args.sim_template:
         files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
@@ -93,7 +102,8 @@ def main():
     parser.add_argument("--filelist-opt", default="-f", help="the simulator's option for a file list")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=1800, help="seconds per case")
-    args = parser.parse_args(join_option_values(sys.argv[1:], ("--filelist-opt",)))
+    parser.add_argument("--random-init", help="simulator options for a random start state, with {seed} and {module}")
+    args = parser.parse_args(join_option_values(sys.argv[1:], ("--filelist-opt", "--random-init")))
     if not args.sim_cmd and not args.sim_template:
         parser.error("give --sim-cmd or --sim-template")
 
