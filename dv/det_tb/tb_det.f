@@ -7,4 +7,5 @@ dv/det_tb/tb_det_scoreboard.sv
 dv/det_tb/tb_det_stage_monitor.sv
 dv/det_tb/tb_det_ram_probe.sv
 dv/det_tb/tb_det_stall_monitor.sv
+dv/det_tb/tb_det_random_start.sv
 dv/det_tb/tb_det_top.sv
