@@ -66,6 +66,14 @@ package tb_det_pkg;
   // Statuses read by the host, per page, so the LLR monitor knows which pages finished
   bit page_finished[int];
 
+  // Cycle of each stage's wr_done for a stripe of a page, so the output's idle
+  // cycles can be held against the time its LLRs were complete
+  int llr_complete[longint];
+
+  function automatic longint stripe_key(int unsigned p, int unsigned s, int unsigned k);
+    return (longint'(p) * 4 + s) * 256 + k;
+  endfunction
+
   // Bound stage monitors, and the end of the run at which they close their books
   int unsigned stage_monitors = 0;
   int unsigned llr_writes_checked = 0;

@@ -9,6 +9,7 @@ module tb_det_stage_monitor #(
     input logic [ 7:0] start_stripe,
     input logic        start_last,
     input logic [ 2:0] start_wr_slot,
+    input logic        wr_done,
     input logic        llr_wr_en,
     input logic [ 2:0] llr_wr_slot,
     input logic [ 8:0] llr_wr_addr,
@@ -26,6 +27,7 @@ module tb_det_stage_monitor #(
   int ctx_stripe[2];
   int slot_page[8];
   int slot_stripe[8];
+  longint pending[$];
   bit written[longint];
   int unsigned columns_written[int];
   int unsigned writes_checked = 0;
@@ -46,6 +48,7 @@ module tb_det_stage_monitor #(
     ctx_page   = '{-1, -1};
     ctx_stripe = '{-1, -1};
     foreach (slot_page[i]) slot_page[i] = -1;
+    pending.delete();
   endfunction
 
   function automatic int unsigned stripes_of(int unsigned page);
@@ -88,6 +91,16 @@ module tb_det_stage_monitor #(
                ));
         slot_page[start_wr_slot]   = ctx_page[start_ctx];
         slot_stripe[start_wr_slot] = start_stripe;
+      end
+      pending.push_back(ctx_page[start_ctx] < 0 ? -1 : stripe_key(ctx_page[start_ctx], STAGE, start_stripe));
+    end
+
+    // wr_done comes in start order and marks the stripe's LLR slot complete.
+    if (rst_n && wr_done) begin
+      if (pending.size() == 0) fail($sformatf("stage %0d wr_done at cycle %0d with no stripe started", STAGE, tb_pkg::cycle));
+      else begin
+        if (pending[0] >= 0) llr_complete[pending[0]] = tb_pkg::cycle;
+        void'(pending.pop_front());
       end
     end
 
@@ -183,6 +196,7 @@ bind tsr_det_stage tb_det_stage_monitor #(
     .start_stripe(start_stripe),
     .start_last(start_last),
     .start_wr_slot(start_wr_slot),
+    .wr_done(wr_done),
     .llr_wr_en(llr_wr_en),
     .llr_wr_slot(llr_wr_slot),
     .llr_wr_addr(llr_wr_addr),

@@ -38,7 +38,7 @@ module tb_det_stall_monitor (
   localparam int SamplesPerBeat = 8;
   localparam int LlrsPerBeat = 12;
   // Hand-over of a raw slot at a stripe boundary, in cycles of s_axis_tready low
-  localparam int HandOverMin = 3;
+  localparam int HandOverMin = 4;
   localparam int HandOverMax = 5;
   // A page's context is free again two cycles after its last beat: its status is
   // queued with that beat and the context released in the cycle after.
@@ -54,6 +54,16 @@ module tb_det_stall_monitor (
   // Output rate inside a stripe: idle cycles allowed between two beats of one
   // stripe with m_axis_tready high throughout
   localparam int IdleMax = 3;
+  // The interface does not bound how soon the beat that opens a stripe follows
+  // the stripe's LLRs either. The output is started on the stripe once its slot
+  // in the page's last ring is complete and the output is free, reads it in W
+  // cycles and then sends it, a fixed latency that we allow here: W + ReadyLag
+  // cycles after the last stage's wr_done of the stripe, and W + SentLag cycles
+  // after the beat that opened the stripe before it left, whichever is later.
+  // The output may also take IdleMax cycles after its last beat or after a cycle
+  // with m_axis_tready low.
+  localparam int ReadyLag = 16;
+  localparam int SentLag = 8;
 
   typedef enum int {
     CauseNoJob,
@@ -71,6 +81,7 @@ module tb_det_stall_monitor (
     IdleClose,
     IdleStatus,
     IdleInside,
+    IdleLate,
     Idles
   } idle_t;
 
@@ -97,7 +108,7 @@ module tb_det_stall_monitor (
   bit stripe_early[$];
   bit no_slot;
   int slot_from;
-  bit cause_before;
+  int cause_before;
   int stripes_done;
   int slots_released;
   int full_cycle;
@@ -121,11 +132,18 @@ module tb_det_stall_monitor (
   int last_beat_cycle;
   bit ready_between;
 
+  // Cycle in which the beat that opens each stripe of the current page left
+  int open_sent[int];
+  int offered_beat;
+  int quiet_from;
+
   // Tallies for the report
   int unsigned stall_count[Causes];
   int unsigned idle_count[Idles];
   int unsigned tready_cycles = 0;
   int unsigned boundaries_checked = 0;
+  int unsigned tail_cycles = 0;
+  int unsigned tail_stalls = 0;
   int unsigned room_checked = 0;
   int unsigned inside_cycles = 0;
   int unsigned full_cycles = 0;
@@ -133,6 +151,8 @@ module tb_det_stall_monitor (
   int unsigned pairs_checked = 0;
   int unsigned pairs_long = 0;
   int longest_idle = 0;
+  int unsigned openings_checked = 0;
+  int unsigned last_beats_checked = 0;
 
   function automatic void restart();
     order.delete();
@@ -155,7 +175,7 @@ module tb_det_stall_monitor (
     stripe_early.delete();
     no_slot = 1'b1;
     slot_from = 0;
-    cause_before = 1'b1;
+    cause_before = CauseNoJob;
     stripes_done = 0;
     slots_released = 0;
     full_cycle = -100;
@@ -173,6 +193,9 @@ module tb_det_stall_monitor (
     in_span = 1'b0;
     last_beat_cycle = 0;
     ready_between = 1'b0;
+    open_sent.delete();
+    offered_beat = -1;
+    quiet_from = 0;
   endfunction
 
   function automatic int unsigned width_of(int unsigned position);
@@ -224,12 +247,35 @@ module tb_det_stall_monitor (
     return stripe_of_beat(position, beat + 1) != stripe_of_beat(position, beat);
   endfunction
 
+  function automatic bit opens_stripe(int unsigned position, int unsigned beat);
+    return beat == 0 || stripe_of_beat(position, beat) != stripe_of_beat(position, beat - 1);
+  endfunction
+
+  // Last cycle in which the output may still be idle ahead of the beat that opens
+  // stripe k, or -1 while the page's last stage has not written the stripe
+  function automatic int stripe_due(int unsigned position, int unsigned k);
+    longint key;
+    int ready;
+    int free;
+    key = stripe_key(order[position], pages[order[position]].stages, k);
+    if (!llr_complete.exists(key) || !open_sent.exists(k - 1)) return -1;
+    ready = llr_complete[key] + ReadyLag;
+    free = open_sent[k-1] + SentLag;
+    return (ready > free ? ready : free) + width_of(position);
+  endfunction
+
   function automatic int contexts_held(int now);
     while (release_cycle.size() > 0 && release_cycle[0] + ContextFree <= now) begin
       void'(release_cycle.pop_front());
       released++;
     end
     return opened - released;
+  endfunction
+
+  // Every stripe of the open page is in, so the beats until its close are dropped
+  // or held and need no room in the raw ring.
+  function automatic bit page_tail();
+    return page_open && next_stripe >= stripes_of(in_page);
   endfunction
 
   function automatic bit filling();
@@ -288,8 +334,10 @@ module tb_det_stall_monitor (
     bit submit;
     bit status_read;
     int unsigned position;
-    int unsigned first_cell;
-    int unsigned last_cell;
+    bit opening;
+    bit last_beat;
+    int unsigned stripe;
+    int due;
 
     now = tb_pkg::cycle;
     if (!rst_n) begin
@@ -315,12 +363,20 @@ module tb_det_stall_monitor (
       end
 
       // Input stalls. s_axis_tready comes from a register, so a cause of the cycle
-      // before also explains a stall.
+      // before also explains a stall, except the hand-over, whose length the
+      // interface gives at the port.
       cause = stall_cause(now);
-      if (!s_tready) begin
+      if (!s_tready && page_tail()) begin
+        tail_stalls++;
+        fail($sformatf(
+             "s_axis_tready low at cycle %0d after the last stripe of a page that is still open (stripe boundary at %0d)",
+             now,
+             boundary
+             ));
+      end else if (!s_tready) begin
         tready_cycles++;
         if (cause != Causes) stall_count[cause]++;
-        else if (cause_before) stall_count[CauseLate]++;
+        else if (cause_before != Causes && cause_before != CauseHandOver) stall_count[CauseLate]++;
         else
           fail($sformatf(
                "s_axis_tready low at cycle %0d with no cause: page %s, %0d jobs queued, %0d contexts held, last stripe boundary at %0d",
@@ -331,9 +387,10 @@ module tb_det_stall_monitor (
                boundary
                ));
       end
-      cause_before = cause != Causes;
+      if (page_tail()) tail_cycles++;
+      cause_before = page_tail() ? Causes : cause;
       // The last stripe of a page that stays open needs no new slot, because the
-      // beats after it are dropped or held, so its boundary may pass without a stall.
+      // beats after it are dropped or held, so it is checked as the page's tail above.
       if (now > boundary && now <= boundary + HandOverMin && !boundary_open) begin
         if (s_tready) fail($sformatf("s_axis_tready high at cycle %0d, %0d after the stripe boundary at %0d", now,
                                      now - boundary, boundary));
@@ -418,17 +475,45 @@ module tb_det_stall_monitor (
       position = out_page;
       if (out_beat > 0 && position < order.size()) begin
         inside_cycles++;
+        opening = opens_stripe(position, out_beat);
+        stripe = stripe_of_beat(position, out_beat);
+        due = opening ? stripe_due(position, stripe) : -1;
+        last_beat = out_beat == out_beats_of(position) - 1;
         if (!m_tvalid) begin
-          first_cell = out_beat * LlrsPerBeat;
-          last_cell = first_cell + LlrsPerBeat - 1;
-          if (last_cell >= cells_of(position)) last_cell = cells_of(position) - 1;
-          if (stripe_of_cell(position, last_cell) > stripe_of_cell(position, first_cell - 1)) idle_count[IdleStripe]++;
-          else if (out_beat == out_beats_of(position) - 1 && (!close_cycle.exists(position)
-                   || close_cycle[position] + CloseLag >= now))
+          if (opening && (due < 0 || now <= due)) idle_count[IdleStripe]++;
+          else if (last_beat && (!close_cycle.exists(position) || close_cycle[position] + CloseLag >= now))
             idle_count[IdleClose]++;
-          else if (out_beat == out_beats_of(position) - 1 && (level >= StatusDepth || now <= full_read + StatusRoom - 1))
-            idle_count[IdleStatus]++;
-          else idle_count[IdleInside]++;
+          else if (last_beat && (level >= StatusDepth || now <= full_read + StatusRoom - 1)) idle_count[IdleStatus]++;
+          else if (now <= quiet_from + IdleMax) idle_count[opening ? IdleStripe : IdleInside]++;
+          else if (opening) begin
+            idle_count[IdleLate]++;
+            fail($sformatf(
+                 "m_axis idle at cycle %0d ahead of beat %0d, which opens stripe %0d of page %0d of the phase (W = %0d, S = %0d): its LLRs were complete at cycle %0d and the beat that opened the stripe before left at cycle %0d, so it was due by cycle %0d",
+                 now,
+                 out_beat,
+                 stripe,
+                 position,
+                 width_of(position),
+                 pages[order[position]].stages,
+                 llr_complete[stripe_key(order[position], pages[order[position]].stages, stripe)],
+                 open_sent[stripe-1],
+                 due + 1
+                 ));
+          end else if (last_beat) begin
+            idle_count[IdleLate]++;
+            fail($sformatf(
+                 "m_axis idle at cycle %0d ahead of the last beat of page %0d of the phase, which the input closed at cycle %0d, with room in the status FIFO",
+                 now,
+                 position,
+                 close_cycle[position]
+                 ));
+          end else idle_count[IdleInside]++;
+        end else if ((opening && due >= 0) || last_beat) begin
+          if (offered_beat != out_beat) begin
+            offered_beat = out_beat;
+            if (opening && due >= 0) openings_checked++;
+            if (last_beat) last_beats_checked++;
+          end
         end
       end
 
@@ -499,7 +584,9 @@ module tb_det_stall_monitor (
         if (prdata[31]) level--;
       end
 
+      if ((m_tvalid && m_tready) || !m_tready) quiet_from = now;
       if (m_tvalid && m_tready && position < order.size()) begin
+        if (opens_stripe(position, out_beat)) open_sent[stripe_of_beat(position, out_beat)] = now;
         if (out_beat == out_beats_of(position) - 1) begin
           if (!close_cycle.exists(position) || close_cycle[position] >= now)
             fail($sformatf("last beat of page %0d left at cycle %0d before the input closed the page", position, now));
@@ -507,6 +594,8 @@ module tb_det_stall_monitor (
           out_page++;
           out_beat = 0;
           level++;
+          open_sent.delete();
+          offered_beat = -1;
         end else out_beat++;
       end
     end
@@ -514,14 +603,15 @@ module tb_det_stall_monitor (
 
   function automatic void report();
     $display(
-        "s_axis_tready low in %0d cycles: no job %0d, contexts %0d, stripe hand-over %0d, raw ring full %0d (%0d cycles full), zero fill %0d, held beat %0d, one cycle late %0d; %0d stripe boundaries checked",
+        "s_axis_tready low in %0d cycles: no job %0d, contexts %0d, stripe hand-over %0d, raw ring full %0d (%0d cycles full), zero fill %0d, held beat %0d, one cycle late %0d; %0d stripe boundaries checked; low in %0d of %0d cycles after the last stripe of a page still open",
         tready_cycles, stall_count[CauseNoJob], stall_count[CauseContexts], stall_count[CauseHandOver],
         stall_count[CauseRingFull], full_cycles, stall_count[CauseZeroFill], stall_count[CauseHeld], stall_count[CauseLate],
-        boundaries_checked);
+        boundaries_checked, tail_stalls, tail_cycles);
     $display(
-        "m_axis idle inside pages: %0d of %0d cycles, before a new stripe %0d, page close %0d, status FIFO %0d, inside a stripe %0d; %0d last beats timed after a full FIFO",
-        idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleInside], inside_cycles,
-        idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus], idle_count[IdleInside], room_checked);
+        "m_axis idle inside pages: %0d of %0d cycles, before a new stripe %0d, page close %0d, status FIFO %0d, inside a stripe %0d, late %0d; %0d stripe openings and %0d last beats timed, %0d last beats timed after a full FIFO",
+        idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleInside]
+        + idle_count[IdleLate], inside_cycles, idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus],
+        idle_count[IdleInside], idle_count[IdleLate], openings_checked, last_beats_checked, room_checked);
     $display(
         "m_axis rate: %0d stripes, %0d pairs of beats inside a stripe with m_axis_tready high between them, %0d of them more than %0d idle cycles apart, longest idle run %0d",
         spans_checked, pairs_checked, pairs_long, IdleMax, longest_idle);
