@@ -17,7 +17,7 @@ release layout incomplete           the latest make pnr run passed sixteen of th
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
-detector stall checks               the interface gives no bound on how soon the output sends a stripe once the last stage has written it, or a page's last beat once the input has closed the page. The stall monitor takes these bounds from the architecture and the latency seen in the cases (W + 16 cycles after the stripe's wr_done, W + 8 after the beat that opened the stripe before, two cycles after the close), so a slower design that still met the interface would fail them. The interface says that s_axis_tready is low for four or five cycles at every stripe boundary, but after the last stripe of a page that stays open (tlast late or lost) the input keeps it high, and the monitor requires it high there because the beats after that stripe take no room in the raw ring. Between two beats inside a stripe with m_axis_tready low in any cycle between them the output's rate is not checked
+detector stall checks               the interface gives no bound on how soon the output sends a stripe once the last stage has written it, or a page's last beat once the input has closed the page. The stall monitor takes these bounds from the architecture and the latency seen in the cases (W + 16 cycles after the stripe's wr_done, W + 8 after the beat that opened the stripe before, two cycles after the close), so a slower design that still met the interface would fail them. After the last stripe of a page that stays open (tlast late or lost) the monitor requires s_axis_tready high until the page closes, as the interface states. Between two beats inside a stripe with m_axis_tready low in any cycle between them the output's rate is not checked
 detector layout                     make pnr lays out the detector's units and the top with one stage (570,701 cells and 58 macros at full size are past what the flow and the final DRC check take on the 24 GB build machine). Before the windowed final DRC check, tsr_det_input, tsr_det_apb_regs and tsr_det_fifo passed every check, tsr_det_equalizer, tsr_det_output, tsr_det_ring and tsr_det_seq failed only the old tiled check (198, 42, 76 and 72 faults, of the kind that the windowed check shows to be tile edges), the checks of tsr_det_row_det and tsr_det_stage did not finish, and the one-stage top's equivalence proof gave no answer in 30 minutes and its hold at BC was 18.4 ps. The runs with the windowed check and 40 ps hold repair on the top had not finished. Every detector block routed with no router DRC fault and met setup at both corners
 detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (formal proofs README, section Run times)
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
