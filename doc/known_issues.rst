@@ -19,7 +19,7 @@ two detector mutants waived         two of the read detector's mutant rows (M50 
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
 detector stall checks               the stall monitor accepts every idle output cycle ahead of a beat that opens a stripe without checking when that stripe's LLRs were written, and it gives a page's last beat two cycles after the page's close at the input, a bound that the interface does not state. The interface says that s_axis_tready is low for three to five cycles at every stripe boundary, but after the last stripe of a page that stays open (tlast late or lost) the input keeps it high, so the monitor checks those low cycles only at the other boundaries
 detector layout                     make pnr lays out the detector's units and the top with one stage (570,701 cells and 58 macros at full size are past what the flow and the final DRC check take on the 24 GB build machine). Before the windowed final DRC check, tsr_det_input, tsr_det_apb_regs and tsr_det_fifo passed every check, tsr_det_equalizer, tsr_det_output, tsr_det_ring and tsr_det_seq failed only the old tiled check (198, 42, 76 and 72 faults, of the kind that the windowed check shows to be tile edges), the checks of tsr_det_row_det and tsr_det_stage did not finish, and the one-stage top's equivalence proof gave no answer in 30 minutes and its hold at BC was 18.4 ps. The runs with the windowed check and 40 ps hold repair on the top had not finished. Every detector block routed with no router DRC fault and met setup at both corners
-detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (formal proofs README, section Run times)
+detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (see "Formal proofs", section "Run times")
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
 CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. That takes far longer than the ten minutes aimed at (about 55 minutes on a machine shared with layout runs), mostly in the top-level cases, the mutants and coverage of both blocks
