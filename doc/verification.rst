@@ -72,12 +72,12 @@ The init_random_* cases start the block from random register contents instead of
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. Five top-level cases then run through tb_top against the model: p4_n63_r7, p5_n63_r5, p3_back_to_back_dr2, p3_bypass and p3_abort_load. The gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort there marks the job and state that the case expects, so its outcome is checked at the ports only, and cases whose events are timed on internal counts do not run there. dv/gate/README.rst gives the details.
+``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. Five top-level cases then run through tb_top against the model: p4_n63_r7, p5_n63_r5, p3_back_to_back_dr2, p3_bypass and p3_abort_load. The gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort there marks the job and state that the case expects, so its outcome is checked at the ports only, and cases whose events are timed on internal counts do not run there. The document "Gate-level simulation" in dv/gate gives the details.
 
 Formal proofs
 -------------
 
-For the decoder, ``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The set takes about a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
+For the decoder, ``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The document "Formal proofs" in dv/formal gives each proof's assumptions, its run time and the deliberate breaks that made it fail.
 
 For the read detector, it runs det_seq_rings, which checks ring ownership and bank freedom in the sequencer among abstract units that follow the stripe handshake. A unit is started on a ring slot only when the slot holds the complete stripe it wants, a writer takes a slot only when no started stripe holds it and every read of its stripe is done, and at most one unit can reach a slot's RAM in a cycle. The proof holds without a bound, by 1-induction from lemmas on the page order that det_seq_order proves, on a reduced configuration (pages of up to 32 rows, four z slots and four slots in each LLR ring). The concurrent twin of the proof runs in every detector simulation for every slot, and it also checks that the real units access only the stripes the proof's unit model allows. det_equalizer_banks proves, by 1-induction for W from 8 to 384, that the equalizer's eight raw reads of a cycle use eight banks inside the page. Bank freedom inside the other units is left to the ring checker in simulation.
 
@@ -188,10 +188,17 @@ level              what it checks                                      expected 
 =================  ==================================================  ============================================
 model tests        channel, equalizer, estimates, row detector and     the floating-point detector, hand-worked
                    whole pages of the fixed-point model                values
-det_row            the row detector alone, long rows back to back,     the fixed-point model
-                   every LLR
+det_row            the row detector alone, long rows back to back,     the fixed-point model, and on rows of up to
+                   every LLR                                           16 cells an exhaustive max-log search over
+                                                                       every sequence of the row, written in the
+                                                                       testbench
+det_chain          one encoded product-code page through the channel,  both blocks' fixed-point models
+                   the read detector and the decoder, every beat on
+                   the link between them and every output beat
 top-level cases    the whole block through its ports (dv/det_tests.py  the fixed-point model and the interface
                    with the det_* cases of dv/tests/cases)             chapter
+formal proofs      ring slot ownership and bank freedom in the         properties of the checkers
+                   sequencer, bank freedom of the equalizer's reads
 mutants            that the named test fails on each planted fault     the tests above
 coverage           lines, branches and the cover points below          the targets of the requirements
 =================  ==================================================  ============================================
