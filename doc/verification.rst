@@ -89,16 +89,16 @@ Mutants
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and tb_top with Verilator line and user coverage, runs the unit tests with every seed and every top-level case, merges the results and checks them. It needs about ten minutes on eight cores, most of it in the tb_top build. The tests and seeds are those of ``make test``, run in Verilator, and a run that fails there also fails the coverage check.
+``make coverage`` builds every unit testbench and tb_top with Verilator line and user coverage, runs the unit tests with every seed and every top-level case, merges the results and checks them. Most of its time goes into the Verilator builds of tb_top and tb_det_top. The tests and seeds are those of ``make test``, run in Verilator, and a run that fails there also fails the coverage check.
 
-Only the design is counted: ``rtl/*.v`` and the functions of rtl/tsr_gf.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
+Only the design is counted: ``rtl/*.v``, the functions of rtl/tsr_gf.vh and the estimate table of rtl/tsr_det_est_table.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
 
 An exclusion names a file, a line or range and the reason, one per line in dv/cover/exclusions.txt. It is only for logic that cannot be reached by design, and an exclusion that matches no coverage point fails the check.
 
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit. That run came before the input's write register and held beat and the output's register slice, so the rows of tsr_input.v and tsr_output.v and the totals describe the earlier RTL, and make coverage has not been run since.
+The figures below come from the last complete coverage run, which ran every unit seed and every top-level case of both blocks that existed then, with the coverage options and counting rules above. It ran on the released decoder RTL and on the read detector's RTL as it was before the sequencer took its unit count from the number of stages, a change that leaves the three-stage design as it was. The cases det_close_wait, det_cut_junk, det_out_rate, det_reset_carry and host_status_full_beat were added after it, so they are not counted. All 136 runs passed in Verilator, every line and branch of the design was reached with the two exclusions below, and every cover point of both blocks was hit. The RAM wrappers (tsr_ram_1r1w.v, tsr_ram_1rw.v), which the read detector reuses, are counted here with the decoder's files.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -109,21 +109,21 @@ tsr_engine.v        120/120          54/54
 tsr_frame_store.v   142/142          55/55
 tsr_front_end.v     71/71            32/32
 tsr_gf.vh           24/24            6/6
-tsr_input.v         75/75            41/41
+tsr_input.v         110/110          55/55
 tsr_job_queue.v     31/31            14/14
 tsr_lane_sweep.v    130/130          60/60
 tsr_locator.v       63/63            22/22
 tsr_lrb_sorter.v    62/62            28/28
-tsr_output.v        101/101          53/53
+tsr_output.v        106/106          62/62
 tsr_pattern_syn.v   128/128          84/84
 tsr_ram_1r1w.v      3/3              2/2
-tsr_ram_1rw.v       6/6              4/4
+tsr_ram_1rw.v       9/9              6/6
 tsr_scheduler.v     156/156          64/64
 tsr_soft_out.v      188/188          55/55
 tsr_status_fifo.v   14/14            8/8
 tsr_word_buf.v      22/22            16/16
 tsr_xsyn_acc.v      76/76            22/22
-total               1560/1560 100%   710/710 100%
+total               1603/1603 100%   735/735 100%
 ==================  ===============  ===============
 
 =================  ========  ============================================================
@@ -176,7 +176,7 @@ reset_while_decoding                      reset with a frame decoding           
 reset_while_outputting                    reset with a frame being sent                                      reset_outputting
 ========================================  =================================================================  ======================================================
 
-Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+Every point was hit in the run above, and every case named in the table hit its point there. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
 
 Read detector
 -------------
@@ -220,7 +220,26 @@ Coverage
 
 ``make coverage`` also builds tb_det_top with dv/cover/tsr_det_cover.sv bound into tsr_det_top and runs every det_* case on it, after the det_row and det_chain unit tests. The counting rules and the targets are those of the decoder, and the runner prints the read detector's files as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --detector`` runs only the read detector's unit tests and cases.
 
-The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
+The run described under the decoder's results also measured the read detector, with the det_row and det_chain unit tests and every det_* case of that time. Every line and branch of the read detector's files was reached, with no exclusion, and all 45 of its cover points were hit.
+
+====================  ===============  ===============
+file                  lines            branches
+====================  ===============  ===============
+tsr_det_apb_regs.v    85/85            70/70
+tsr_det_equalizer.v   141/141          61/61
+tsr_det_est_table.vh  259/259          256/256
+tsr_det_fifo.v        19/19            15/15
+tsr_det_input.v       145/145          70/70
+tsr_det_output.v      173/173          90/90
+tsr_det_ring.v        24/24            8/8
+tsr_det_row_acs.v     2/2              4/4
+tsr_det_row_back.v    27/27            13/13
+tsr_det_row_branch.v  43/43            34/34
+tsr_det_row_det.v     109/109          70/70
+tsr_det_seq.v         252/252          101/101
+tsr_det_stage.v       144/144          66/66
+total                 1423/1423 100%   858/858 100%
+====================  ===============  ===============
 
 The read detector's cover points are SVA cover properties in dv/cover/tsr_det_cover.sv, bound into tsr_det_top. A page's shape, S, taps, weights and gain are read from its job as the page opens, and stream events from the input's state.
 
