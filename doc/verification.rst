@@ -72,12 +72,12 @@ The init_random_* cases start the block from random register contents instead of
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. Five top-level cases then run through tb_top against the model: p4_n63_r7, p5_n63_r5, p3_back_to_back_dr2, p3_bypass and p3_abort_load. The gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort there marks the job and state that the case expects, so its outcome is checked at the ports only, and cases whose events are timed on internal counts do not run there. dv/gate/README.rst gives the details.
+``make gatesim`` runs the synthesized netlist of the four-engine top with the cell library's zero-delay models, outside CI. The reset test (reset_x, which also runs on the RTL in ``make test``) starts every register and RAM word unknown and checks that one reset cycle leaves every control output known, with the idle values of the interface chapter, and that every register reads its reset value. Five top-level cases then run through tb_top against the model: p4_n63_r7, p5_n63_r5, p3_back_to_back_dr2, p3_bypass and p3_abort_load. The gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort there marks the job and state that the case expects, so its outcome is checked at the ports only, and cases whose events are timed on internal counts do not run there. The document "Gate-level simulation" in dv/gate gives the details.
 
 Formal proofs
 -------------
 
-For the decoder, ``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The set takes about a minute on eight cores. "Formal proofs" in dv/formal gives each proof's assumptions and the deliberate breaks that made it fail.
+For the decoder, ``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The document "Formal proofs" in dv/formal gives each proof's assumptions, its run time and the deliberate breaks that made it fail.
 
 For the read detector, it runs det_seq_rings, which checks ring ownership and bank freedom in the sequencer among abstract units that follow the stripe handshake. A unit is started on a ring slot only when the slot holds the complete stripe it wants, a writer takes a slot only when no started stripe holds it and every read of its stripe is done, and at most one unit can reach a slot's RAM in a cycle. The proof holds without a bound, by 1-induction from lemmas on the page order that det_seq_order proves, on a reduced configuration (pages of up to 32 rows, four z slots and four slots in each LLR ring). The concurrent twin of the proof runs in every detector simulation for every slot, and it also checks that the real units access only the stripes the proof's unit model allows. det_equalizer_banks proves, by 1-induction for W from 8 to 384, that the equalizer's eight raw reads of a cycle use eight banks inside the page. Bank freedom inside the other units is left to the ring checker in simulation.
 
@@ -89,16 +89,16 @@ Mutants
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and tb_top with Verilator line and user coverage, runs the unit tests with every seed and every top-level case, merges the results and checks them. It needs about ten minutes on eight cores, most of it in the tb_top build. The tests and seeds are those of ``make test``, run in Verilator, and a run that fails there also fails the coverage check.
+``make coverage`` builds every unit testbench and tb_top with Verilator line and user coverage, runs the unit tests with every seed and every top-level case, merges the results and checks them. Most of its time goes into the Verilator builds of tb_top and tb_det_top. The tests and seeds are those of ``make test``, run in Verilator, and a run that fails there also fails the coverage check.
 
-Only the design is counted: ``rtl/*.v`` and the functions of rtl/tsr_gf.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
+Only the design is counted: ``rtl/*.v``, the functions of rtl/tsr_gf.vh and the estimate table of rtl/tsr_det_est_table.vh, not the testbenches, the checkers or the macro models. A line counts when any coverage point of Verilator's line coverage includes it, and it is covered when one of those points was reached. Branches are the decision arms of the same points (each if, else, else-if, case item and each side of a conditional operator), counted once per source location over every instance. The targets are 90 % of lines and 90 % of branches, and every cover point below must be hit.
 
 An exclusion names a file, a line or range and the reason, one per line in dv/cover/exclusions.txt. It is only for logic that cannot be reached by design, and an exclusion that matches no coverage point fails the check.
 
 Results
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` over every unit seed and every top-level case in dv/tests/cases, with the four exclusions listed after the table applied. Every run passed in Verilator, and every cover point was hit. That run came before the input's write register and held beat and the output's register slice, so the rows of tsr_input.v and tsr_output.v and the totals describe the earlier RTL, and make coverage has not been run since.
+The figures below come from the last complete coverage run, which ran every unit seed and every top-level case of both blocks that existed then, with the coverage options and counting rules above. It ran on the released decoder RTL and on the read detector's RTL as it was before the sequencer took its unit count from the number of stages, a change that leaves the three-stage design as it was. The cases det_close_wait, det_cut_junk, det_out_rate, det_reset_carry and host_status_full_beat were added after it, so they are not counted. All 136 runs passed in Verilator, every line and branch of the design was reached with the two exclusions below, and every cover point of both blocks was hit. The RAM wrappers (tsr_ram_1r1w.v, tsr_ram_1rw.v), which the read detector reuses, are counted here with the decoder's files.
 
 ==================  ===============  ===============
 file                lines            branches
@@ -109,21 +109,21 @@ tsr_engine.v        120/120          54/54
 tsr_frame_store.v   142/142          55/55
 tsr_front_end.v     71/71            32/32
 tsr_gf.vh           24/24            6/6
-tsr_input.v         75/75            41/41
+tsr_input.v         110/110          55/55
 tsr_job_queue.v     31/31            14/14
 tsr_lane_sweep.v    130/130          60/60
 tsr_locator.v       63/63            22/22
 tsr_lrb_sorter.v    62/62            28/28
-tsr_output.v        101/101          53/53
+tsr_output.v        106/106          62/62
 tsr_pattern_syn.v   128/128          84/84
 tsr_ram_1r1w.v      3/3              2/2
-tsr_ram_1rw.v       6/6              4/4
+tsr_ram_1rw.v       9/9              6/6
 tsr_scheduler.v     156/156          64/64
 tsr_soft_out.v      188/188          55/55
 tsr_status_fifo.v   14/14            8/8
 tsr_word_buf.v      22/22            16/16
 tsr_xsyn_acc.v      76/76            22/22
-total               1560/1560 100%   710/710 100%
+total               1603/1603 100%   735/735 100%
 ==================  ===============  ===============
 
 =================  ========  ============================================================
@@ -176,7 +176,7 @@ reset_while_decoding                      reset with a frame decoding           
 reset_while_outputting                    reset with a frame being sent                                      reset_outputting
 ========================================  =================================================================  ======================================================
 
-Every point was hit in the run above, except the five added with the held beat and the output slice (tuser_closes_loading, tuser_closes_full, held_beat_waits, output_slice_full and output_slice_drains), which that run did not have. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
+Every point was hit in the run above, and every case named in the table hit its point there. The runner prints each point with its count and the runs that hit it, so the table can be checked against any run.
 
 Read detector
 -------------
@@ -188,10 +188,17 @@ level              what it checks                                      expected 
 =================  ==================================================  ============================================
 model tests        channel, equalizer, estimates, row detector and     the floating-point detector, hand-worked
                    whole pages of the fixed-point model                values
-det_row            the row detector alone, long rows back to back,     the fixed-point model
-                   every LLR
+det_row            the row detector alone, long rows back to back,     the fixed-point model, and on rows of up to
+                   every LLR                                           16 cells an exhaustive max-log search over
+                                                                       every sequence of the row, written in the
+                                                                       testbench
+det_chain          one encoded product-code page through the channel,  both blocks' fixed-point models
+                   the read detector and the decoder, every beat on
+                   the link between them and every output beat
 top-level cases    the whole block through its ports (dv/det_tests.py  the fixed-point model and the interface
                    with the det_* cases of dv/tests/cases)             chapter
+formal proofs      ring slot ownership and bank freedom in the         properties of the checkers
+                   sequencer, bank freedom of the equalizer's reads
 mutants            that the named test fails on each planted fault     the tests above
 coverage           lines, branches and the cover points below          the targets of the requirements
 =================  ==================================================  ============================================
@@ -215,7 +222,26 @@ Coverage
 
 ``make coverage`` also builds tb_det_top with dv/cover/tsr_det_cover.sv bound into tsr_det_top and runs every det_* case on it, after the det_row and det_chain unit tests. The counting rules and the targets are those of the decoder, and the runner prints the read detector's files as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --detector`` runs only the read detector's unit tests and cases.
 
-The last completed run of ``dv/cover/run_coverage.py --detector`` (before the case det_cut_one_beat and its cover point were added) counted 1,416 of 1,420 lines (99.7 %) and 857 of 858 branches (99.9 %) of the read detector's files, with every other cover point hit and no exclusion. The lines it missed (the held beat of a cut page that also carries tlast, in tsr_det_input.v) are reached by det_cut_one_beat, which passes in both simulators. The det_chain unit test was not measured in that run, because its build failed on a checker read twice, which the runner now avoids.
+The run described under the decoder's results also measured the read detector, with the det_row and det_chain unit tests and every det_* case of that time. Every line and branch of the read detector's files was reached, with no exclusion, and all 45 of its cover points were hit.
+
+====================  ===============  ===============
+file                  lines            branches
+====================  ===============  ===============
+tsr_det_apb_regs.v    85/85            70/70
+tsr_det_equalizer.v   141/141          61/61
+tsr_det_est_table.vh  259/259          256/256
+tsr_det_fifo.v        19/19            15/15
+tsr_det_input.v       145/145          70/70
+tsr_det_output.v      173/173          90/90
+tsr_det_ring.v        24/24            8/8
+tsr_det_row_acs.v     2/2              4/4
+tsr_det_row_back.v    27/27            13/13
+tsr_det_row_branch.v  43/43            34/34
+tsr_det_row_det.v     109/109          70/70
+tsr_det_seq.v         252/252          101/101
+tsr_det_stage.v       144/144          66/66
+total                 1423/1423 100%   858/858 100%
+====================  ===============  ===============
 
 The read detector's cover points are SVA cover properties in dv/cover/tsr_det_cover.sv, bound into tsr_det_top. A page's shape, S, taps, weights and gain are read from its job as the page opens, and stream events from the input's state.
 
