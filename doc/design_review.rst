@@ -76,7 +76,7 @@ The read detector's plan was reviewed the same way before its RTL was written, b
      - At W = 64 with the source at full rate, an equalizer that started stripe 0 once row 5 had landed read rows 4 and 5 from raw slot 1 while the input wrote rows 6 and 7 into the same banks, so every read met a write on one port.
      - high
      - The equalizer starts stripe k only when raw slots k-1, k and k+1 are complete or outside the page, so the input fills slot k+2 meanwhile.
-     - Ring checker and the sequencer's slot ownership checker in every test, with random source stalls in most cases, and the formal ring proof of the section on formal proofs in the verification plan.
+     - Ring checker and the sequencer's slot ownership checker in every test, with random source stalls in most cases, and the formal ring proof of the section on formal proofs in the verification plan. Top-level cases det_w64_full_rate (two pages of W = 64 and H = 32 with the source at full rate, the failing case above) and det_throughput (W = 378 at full rate).
    * - DR-10
      - Jobs J1 and J2 are queued and page P1 loses its tlast. An input that drops beats until a tlast drops all of P2, whose tlast ends the dropping, so P3 takes J2's tag and mode and every later page leaves under the previous job's tag with no error flagged.
      - medium
