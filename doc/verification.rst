@@ -222,7 +222,7 @@ Coverage
 
 ``make coverage`` also builds tb_det_top with dv/cover/tsr_det_cover.sv bound into tsr_det_top and runs every det_* case on it, after the det_row and det_chain unit tests. The counting rules and the targets are those of the decoder, and the runner prints the read detector's files as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --detector`` runs only the read detector's unit tests and cases.
 
-The run described under the decoder's results also measured the read detector, with the det_row and det_chain unit tests and every det_* case of that time. Every line and branch of the read detector's files was reached, with no exclusion, and all 45 of its cover points were hit.
+The run described under the decoder's results also measured the read detector, with the det_row and det_chain unit tests and every det_* case of that time. Every line and branch of the read detector's files was reached, with no exclusion, and all 45 of its cover points of that time were hit.
 
 ====================  ===============  ===============
 file                  lines            branches
@@ -255,6 +255,8 @@ cov_partial_stripe                      H not a multiple of four, so the last st
 cov_s1, cov_s2, cov_s3                  each S                                                               det_s1, det_s2, det_s3
 cov_s3_to_s1, cov_s1_to_s3              a page opens with S = 1 behind one of S = 3 still inside, and the    det_s_change
                                         reverse
+cov_s3_to_s1_new_mode,                  the same, with W, H and the equalizer taps all different from the    det_s_change
+cov_s1_to_s3_new_mode                   page before
 cov_tlast_early, cov_tlast_late         a page closes early at tlast, and tlast comes after the last beat    det_tlast_early, det_tlast_late
 cov_tlast_lost                          the beat after a page that lost its tlast carries tuser              det_tlast_lost
 cov_tuser_mid_page                      a beat with tuser inside a page                                      det_tuser_mid
@@ -272,6 +274,8 @@ cov_weight_max, cov_gain_max            a weight of 4,095 and a gain of 255     
 cov_long_stall                          m_axis_tready low for 1,000 cycles with a beat waiting               det_sink_stalls
 cov_reset_mid_page                      reset with a page open on the input                                  det_reset_input
 cov_reset_mid_output                    reset between a page's first and last output beat                    det_reset_output
+cov_access_after_reset_mid_page,        an APB access phase in the first cycle after a reset that caught a   det_reset_input, det_reset_output
+cov_access_after_reset_mid_output       page open on the input, and one that caught the output mid-page
 ======================================  ===================================================================  ==============================================
 
 Mutants

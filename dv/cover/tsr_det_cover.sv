@@ -12,6 +12,8 @@ module tsr_det_cover (
     input logic page_done,
 
     // Host
+    input logic s_apb_psel,
+    input logic s_apb_penable,
     input logic submit_overflow,
     input logic submit_mode_error,
     input logic status_full,
@@ -77,19 +79,24 @@ module tsr_det_cover (
   always_ff @(posedge clk) was_live <= live;
   wire reset_edge = released && was_live && !rst_n;
 
-  // Pages inside the block, and the S of the page opened last
+  // Pages inside the block, and the mode of the page opened last
   logic [1:0] pages_inside;
-  logic [`TSR_DET_S_W-1:0] last_stages;
+  logic [`TSR_DET_JOB_BITS-1:0] last_job;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pages_inside <= 2'd0;
-      last_stages  <= 2'd0;
+      last_job     <= '0;
     end else begin
       pages_inside <= pages_inside + page_open - page_done;
-      if (job_pop) last_stages <= stages;
+      if (job_pop) last_job <= job_data;
     end
   end
   wire  behind_page = job_pop && pages_inside != 2'd0;
+  wire [`TSR_DET_S_W-1:0] last_stages = last_job[`TSR_DET_MODE_S_LSB+:`TSR_DET_S_W];
+  wire new_shape = width != last_job[`TSR_DET_MODE_W_LSB+:`TSR_DET_W_W]
+                && height != last_job[`TSR_DET_MODE_H_LSB+:`TSR_DET_H_W];
+  wire new_taps = job_data[`TSR_DET_MODE_EQ_LSB+:`TSR_DET_EQ_TAPS*`TSR_DET_EQ_TAP_W]
+               != last_job[`TSR_DET_MODE_EQ_LSB+:`TSR_DET_EQ_TAPS*`TSR_DET_EQ_TAP_W];
 
   // Output page between its first and last beat
   logic output_open;
@@ -97,6 +104,22 @@ module tsr_det_cover (
     if (!rst_n) output_open <= 1'b0;
     else if (m_axis_tvalid && m_axis_tready) output_open <= !m_axis_tlast;
   end
+
+  // Where the last reset caught the block, kept up to the first cycle after it
+  logic reset_in_page, reset_in_output;
+  always_ff @(posedge clk) begin
+    if (!released) begin
+      reset_in_page   <= 1'b0;
+      reset_in_output <= 1'b0;
+    end else if (reset_edge) begin
+      reset_in_page   <= input_state != INPUT_IDLE;
+      reset_in_output <= output_open;
+    end else if (live) begin
+      reset_in_page   <= 1'b0;
+      reset_in_output <= 1'b0;
+    end
+  end
+  wire access_after_reset = live && !was_live && s_apb_psel && s_apb_penable;
 
   // Page buffer stall run length
   int stall_cycles;
@@ -163,6 +186,12 @@ module tsr_det_cover (
   cover property (@(posedge clk) live && behind_page && last_stages == 2'd3 && stages == 2'd1);
   cov_s1_to_s3 :
   cover property (@(posedge clk) live && behind_page && last_stages == 2'd1 && stages == 2'd3);
+  cov_s3_to_s1_new_mode :
+  cover property (@(posedge clk)
+    live && behind_page && last_stages == 2'd3 && stages == 2'd1 && new_shape && new_taps);
+  cov_s1_to_s3_new_mode :
+  cover property (@(posedge clk)
+    live && behind_page && last_stages == 2'd1 && stages == 2'd3 && new_shape && new_taps);
 
   // Page ends on the input
   cov_tlast_early :
@@ -223,6 +252,10 @@ module tsr_det_cover (
   cover property (@(posedge clk) reset_edge && input_state != INPUT_IDLE);
   cov_reset_mid_output :
   cover property (@(posedge clk) reset_edge && output_open);
+  cov_access_after_reset_mid_page :
+  cover property (@(posedge clk) access_after_reset && reset_in_page);
+  cov_access_after_reset_mid_output :
+  cover property (@(posedge clk) access_after_reset && reset_in_output);
 
 endmodule
 
@@ -233,6 +266,8 @@ bind tsr_det_top tsr_det_cover u_cover (
     .job_data(job_data),
     .page_open(page_open),
     .page_done(page_done),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
     .submit_overflow(u_apb_regs.submit_overflow),
     .submit_mode_error(u_apb_regs.submit_mode_error),
     .status_full(status_full),
