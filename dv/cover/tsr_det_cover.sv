@@ -91,7 +91,7 @@ module tsr_det_cover (
       if (job_pop) last_job <= job_data;
     end
   end
-  wire  behind_page = job_pop && pages_inside != 2'd0;
+  wire behind_page = job_pop && pages_inside != 2'd0;
   wire [`TSR_DET_S_W-1:0] last_stages = last_job[`TSR_DET_MODE_S_LSB+:`TSR_DET_S_W];
   wire new_shape = width != last_job[`TSR_DET_MODE_W_LSB+:`TSR_DET_W_W]
                 && height != last_job[`TSR_DET_MODE_H_LSB+:`TSR_DET_H_W];
@@ -122,7 +122,7 @@ module tsr_det_cover (
   wire access_after_reset = live && !was_live && s_apb_psel && s_apb_penable;
 
   // Page buffer stall run length
-  int stall_cycles;
+  int  stall_cycles;
   always_ff @(posedge clk) begin
     if (!rst_n || !m_axis_tvalid || m_axis_tready) stall_cycles <= 0;
     else stall_cycles <= stall_cycles + 1;
