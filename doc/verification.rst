@@ -208,7 +208,7 @@ A page that the input leaves open, because it was cut or lost its tlast, takes t
 
 The det_init_random_* cases start the block from random register contents instead of X. The simulator's option for this is kept with the tool settings, and make passes it to dv/det_tests.py as it does to the decoder's runner. det_init_random_page reads every staging register, LEVEL, IRQ_ST, IRQ_EN and an empty STATUS after the power-on reset before it runs one page, det_init_random_modes runs four pages back to back with different W, H and S, and det_init_random_mode_err has a submit refused for an illegal H before two pages, one of them with an early tlast. Every output beat, status word and stage LLR is checked against the model as in the other cases. The testbench fails such a case if the handshake pulses of the input and the equalizer are still X before the first clock edge. It cannot look at the ports for this, because rst_n holds them low, and det_init_random_page fails there when it runs without the option.
 
-The host model drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
+The host model's APB master, which the decoder's testbench and the chained test share (dv/common/tb_apb_master.sv), drives psel from a process of its own instead of from its transfer task. Verilator keeps the first of two nonblocking writes to one variable in one time step of a waiting task, so back-to-back transfers lost their setup phase there and every STATUS read after the first one of a drain returned an empty word.
 
 Coverage
 ~~~~~~~~

@@ -1,2 +1,3 @@
-dv/det_chain/tb_det_chain_host.sv
+dv/tb/tb_pkg.sv
+dv/common/tb_apb_master.sv
 dv/det_chain/tb_det_chain.sv

@@ -36,16 +36,16 @@ module tb_det_chain;
 
   logic clk;
   logic rst_n;
-  int   cycle = 0;
   int   errors = 0;
   int   reports = 0;
 
+  // The bus models sample one time unit after the falling edge, well inside the low phase.
   initial begin
     clk = 1'b0;
-    forever #1 clk = ~clk;
+    forever #5 clk = ~clk;
   end
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) tb_pkg::cycle <= tb_pkg::cycle + 1;
 
   // Case
   int seed;
@@ -154,7 +154,7 @@ module tb_det_chain;
 
   task automatic report(input string what);
     errors++;
-    if (reports < MAX_REPORTS) $display("MISMATCH seed %0d cycle %0d: %0s", seed, cycle, what);
+    if (reports < MAX_REPORTS) $display("MISMATCH seed %0d cycle %0d: %0s", seed, tb_pkg::cycle, what);
     reports++;
   endtask
 
@@ -255,11 +255,12 @@ module tb_det_chain;
       .irq(dec_irq)
   );
 
-  tb_det_chain_host #(
-      .NAME("detector")
-  ) u_det_host (
+  // Transfers on each bus are a cycle apart.
+  tb_apb_master #(
+      .NAME  ("detector"),
+      .SPACED(1'b1)
+  ) u_det_apb (
       .clk(clk),
-      .rst_n(rst_n),
       .paddr(det_paddr),
       .psel(det_psel),
       .penable(det_penable),
@@ -272,11 +273,11 @@ module tb_det_chain;
       .pslverr(det_pslverr)
   );
 
-  tb_det_chain_host #(
-      .NAME("decoder")
-  ) u_dec_host (
+  tb_apb_master #(
+      .NAME  ("decoder"),
+      .SPACED(1'b1)
+  ) u_dec_apb (
       .clk(clk),
-      .rst_n(rst_n),
       .paddr(dec_paddr),
       .psel(dec_psel),
       .penable(dec_penable),
@@ -429,10 +430,10 @@ module tb_det_chain;
 
   // Watchdog
   always @(posedge clk) begin
-    if (cycle > watchdog) begin
+    if (tb_pkg::cycle > watchdog) begin
       $display(
           "ERROR: watchdog at cycle %0d: %0d of %0d input beats sent, %0d of %0d link beats, %0d of %0d output beats",
-          cycle, in_sent, in_total, link_count, link_total, out_count, out_total);
+          tb_pkg::cycle, in_sent, in_total, link_count, link_total, out_count, out_total);
       $error("tb_det_chain FAILED: seed %0d, watchdog", seed);
       $finish;
     end
@@ -443,8 +444,8 @@ module tb_det_chain;
     wait (det_irq === 1'b1);
     if (link_count != link_total)
       report($sformatf("detector irq rose after %0d of %0d link beats", link_count, link_total));
-    u_det_host.check(DetStatus, det_status, "STATUS");
-    u_det_host.check(DetStatus, 32'h0, "STATUS when empty");
+    u_det_apb.check_read(DetStatus, det_status, "STATUS");
+    u_det_apb.check_read(DetStatus, 32'h0, "STATUS when empty");
     repeat (IRQ_FALL_CYCLES) @(posedge clk);
     if (det_irq !== 1'b0) report("detector irq still high after its status was read");
   endtask
@@ -453,17 +454,18 @@ module tb_det_chain;
     wait (dec_irq === 1'b1);
     if (out_count != out_total)
       report($sformatf("decoder irq rose after %0d of %0d output beats", out_count, out_total));
-    u_dec_host.check(DecStatus, dec_status, "STATUS");
-    u_dec_host.check(DecStatus, 32'h0, "STATUS when empty");
+    u_dec_apb.check_read(DecStatus, dec_status, "STATUS");
+    u_dec_apb.check_read(DecStatus, 32'h0, "STATUS when empty");
     repeat (IRQ_FALL_CYCLES) @(posedge clk);
     if (dec_irq !== 1'b0) report("decoder irq still high after its status was read");
   endtask
 
   task automatic program_decoder();
-    for (int i = 0; i < dec_reg_count; i++) u_dec_host.write(dec_reg_addr[i], dec_reg_data[i]);
-    u_dec_host.write(DecIrqEnable, IrqStatusAvail);
-    u_dec_host.write(DecSubmit, {24'h0, dec_tag});
-    u_dec_host.check(DecLevel, 32'h1, "LEVEL after the submit");
+    for (int i = 0; i < dec_reg_count; i++)
+      u_dec_apb.check_write(dec_reg_addr[i], dec_reg_data[i], "mode register");
+    u_dec_apb.check_write(DecIrqEnable, IrqStatusAvail, "IRQ_EN");
+    u_dec_apb.check_write(DecSubmit, {24'h0, dec_tag}, "SUBMIT");
+    u_dec_apb.check_read(DecLevel, 32'h1, "LEVEL after the submit");
   endtask
 
   initial begin
@@ -483,18 +485,18 @@ module tb_det_chain;
     rst_n = 1'b1;
 
     // Identity and programming of both blocks
-    u_det_host.check(DetId, DetIdValue, "ID");
-    u_det_host.check(DetVersion, DetVersionValue, "VERSION");
-    u_dec_host.check(DecId, DecIdValue, "ID");
+    u_det_apb.check_read(DetId, DetIdValue, "ID");
+    u_det_apb.check_read(DetVersion, DetVersionValue, "VERSION");
+    u_dec_apb.check_read(DecId, DecIdValue, "ID");
     if (decoder_delay == 0) program_decoder();
     for (int i = 0; i < det_reg_count; i++) begin
-      u_det_host.write(det_reg_addr[i], det_reg_data[i]);
-      u_det_host.check(det_reg_addr[i], det_reg_data[i], $sformatf(
+      u_det_apb.check_write(det_reg_addr[i], det_reg_data[i], "mode register");
+      u_det_apb.check_read(det_reg_addr[i], det_reg_data[i], $sformatf(
                        "register %h read back", det_reg_addr[i]));
     end
-    u_det_host.write(DetIrqEnable, IrqStatusAvail);
-    u_det_host.write(DetSubmit, {24'h0, det_tag});
-    u_det_host.check(DetLevel, 32'h1, "LEVEL after the submit");
+    u_det_apb.check_write(DetIrqEnable, IrqStatusAvail, "IRQ_EN");
+    u_det_apb.check_write(DetSubmit, {24'h0, det_tag}, "SUBMIT");
+    u_det_apb.check_read(DetLevel, 32'h1, "LEVEL after the submit");
     if (det_irq !== 1'b0 || dec_irq !== 1'b0) report("irq high before any status");
 
     // Stream the page and collect both statuses
@@ -512,10 +514,10 @@ module tb_det_chain;
     wait (out_count >= out_total && link_count >= link_total && in_sent >= in_total);
     repeat (DRAIN_CYCLES) @(posedge clk);
 
-    u_det_host.check(DetLevel, 32'h0, "LEVEL at the end");
-    u_det_host.check(DetIrqStatus, 32'h0, "IRQ_ST at the end");
-    u_dec_host.check(DecLevel, 32'h0, "LEVEL at the end");
-    u_dec_host.check(DecIrqStatus, 32'h0, "IRQ_ST at the end");
+    u_det_apb.check_read(DetLevel, 32'h0, "LEVEL at the end");
+    u_det_apb.check_read(DetIrqStatus, 32'h0, "IRQ_ST at the end");
+    u_dec_apb.check_read(DecLevel, 32'h0, "LEVEL at the end");
+    u_dec_apb.check_read(DecIrqStatus, 32'h0, "IRQ_ST at the end");
     if (link_count != link_total)
       report($sformatf("%0d link beats, expected %0d", link_count, link_total));
     if (out_count != out_total)
@@ -523,11 +525,11 @@ module tb_det_chain;
     if (decoder_delay != 0 && link_stalls < decoder_delay / 2)
       report($sformatf("link held back for only %0d cycles", link_stalls));
 
-    errors += u_det_host.errors + u_dec_host.errors;
+    errors += tb_pkg::error_count;
     if (errors == 0) begin
       $display(
           "tb_det_chain PASSED: seed %0d, %0d input beats, %0d link beats and %0d output beats checked in %0d cycles, input held back %0d cycles, link %0d",
-          seed, in_total, link_total, out_total, cycle, in_stalls, link_stalls);
+          seed, in_total, link_total, out_total, tb_pkg::cycle, in_stalls, link_stalls);
     end else begin
       $error("tb_det_chain FAILED: seed %0d, %0d errors", seed, errors);
     end

@@ -1,4 +1,5 @@
 dv/tb/tb_pkg.sv
+dv/common/tb_apb_master.sv
 dv/det_tb/tb_det_pkg.sv
 dv/det_tb/tb_det_source.sv
 dv/det_tb/tb_det_sink.sv

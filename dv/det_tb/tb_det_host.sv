@@ -52,10 +52,9 @@ module tb_det_host (
   int current_line = 0;
   tb_rng rng;
 
-  // We drive psel from a process of its own because Verilator keeps the first of two nonblocking
-  // writes made in one time step by a waiting task, and back-to-back transfers then lost a setup phase.
-  logic select_drive;
-  always @(select_drive) psel <= select_drive;
+  tb_apb_master #(
+      .NAME("detector")
+  ) u_apb (.*);
 
   // Files: "host.txt" one command a line with up to three numbers, "status.txt" PHASE WORD PAGE
   task automatic load(input string dir);
@@ -127,50 +126,21 @@ module tb_det_host (
     fail($sformatf("host.txt line %0d: %s", current_line, text));
   endfunction
 
-  // One APB transfer; the beat after the setup phase is the access phase.
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    paddr  <= addr;
-    pwrite <= write;
-    pwdata <= write ? data : rng.next();
-    pstrb  <= write ? strb : 4'h0;
-    pprot  <= rng.next();
-    select_drive = 1'b1;
-    penable <= 1'b0;
-    @(posedge clk);
-    penable <= 1'b1;
-    do @(posedge clk); while (!pready);
-    rdata = prdata;
-    err   = pslverr;
-    if ($isunknown(pslverr) || (!write && $isunknown(prdata)))
-      fail($sformatf("APB %s of %03h returned X", write ? "write" : "read", addr));
-    select_drive = 1'b0;
-    penable <= 1'b0;
-  endtask
+  function automatic string script_line();
+    return $sformatf("host.txt line %0d", current_line);
+  endfunction
 
-  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
-                           input bit expect_error);
-    logic [31:0] rdata;
+  // Transfers start at the falling edge after the command's rising edge.
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
     logic err;
-    apb(1'b1, addr, data, strb, rdata, err);
-    if (err !== expect_error)
-      script_error($sformatf(
-                   "write of %08h to %03h: pslverr %b, expected %b", data, addr, err, expect_error
-                   ));
-  endtask
-
-  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
-                          input bit expect_error);
-    logic err;
-    apb(1'b0, addr, '0, '0, data, err);
-    if (err !== expect_error)
-      script_error($sformatf("read of %03h: pslverr %b, expected %b", addr, err, expect_error));
+    u_apb.read(addr, data, err);
+    if (err !== 1'b0) script_error($sformatf("read of %03h: pslverr %b", addr, err));
   endtask
 
   // Pop one status word and check it against the next expected one of the phase
   task automatic pop_status();
     logic [31:0] word;
-    read_reg(AddrStatus, word, 1'b0);
+    read_reg(AddrStatus, word);
     if (!word[StatusValidBit]) begin
       script_error("STATUS read while LEVEL showed a word returned no VALID");
       return;
@@ -195,7 +165,7 @@ module tb_det_host (
 
   // Read LEVEL and drain the status FIFO unless the script holds it; returns LEVEL
   task automatic poll(output logic [31:0] level);
-    read_reg(AddrLevel, level, 1'b0);
+    read_reg(AddrLevel, level);
     if (level[1:0] > 2 || level[10:8] > 4)
       script_error($sformatf("LEVEL %08h out of range", level));
     if (level & ~32'h0000_0703)
@@ -268,7 +238,7 @@ module tb_det_host (
                              input logic [31:0] value);
     logic [31:0] rdata;
     logic err;
-    int unsigned waited;
+    int unsigned waits;
 
     block_rst_n <= 1'b0;
     @(posedge clk);
@@ -283,33 +253,23 @@ module tb_det_host (
     end
 
     // Setup and access phase inside reset; pready is low until the reset ends.
-    paddr  <= first == 1 ? AddrId : AddrShape;
-    pwrite <= first == 2;
-    pwdata <= value;
-    pstrb  <= first == 2 ? 4'hf : 4'h0;
-    select_drive = 1'b1;
-    penable <= 1'b0;
-    @(posedge clk);
-    penable <= 1'b1;
-    @(posedge clk);
-    if (pready !== 1'b0) script_error("pready high in reset");
-    block_rst_n <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!pready && waited < 16);
-    rdata = prdata;
-    err = pslverr;
-    select_drive = 1'b0;
-    penable <= 1'b0;
-    if (waited != 1)
-      script_error($sformatf("access after reset took %0d cycles, expected one", waited));
+    u_apb.setup(first == 2, first == 1 ? AddrId : AddrShape, value, first == 2 ? 4'hf : 4'h0);
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        if (pready !== 1'b0) script_error("pready high in reset");
+        block_rst_n <= 1'b1;
+      end
+      u_apb.access(rdata, err, waits);
+    join
+    u_apb.finish();
+    if (waits != 1)
+      script_error($sformatf("access after reset took %0d cycles, expected one", waits));
     if (err !== 1'b0) script_error("access after reset: pslverr");
     if (first == 1 && rdata !== IdValue)
       script_error($sformatf("ID read after reset: %08h", rdata));
     if (first == 2) begin
-      read_reg(AddrShape, rdata, 1'b0);
+      read_reg(AddrShape, rdata);
       if (rdata !== (value & 32'h07ff_01ff))
         script_error($sformatf(
                      "SHAPE after a write in the first cycle: %08h, expected %08h",
@@ -320,7 +280,6 @@ module tb_det_host (
   endtask
 
   task automatic run_command(command_t command);
-    logic [31:0] data;
     logic [31:0] level;
     int unsigned limit;
 
@@ -328,26 +287,13 @@ module tb_det_host (
     case (command.op)
       // wr ADDR DATA [STRB]: write that must succeed; wrerr: must be refused
       "wr":
-      write_reg(command.arg[0][11:0], command.arg[1],
-                command.arg[2] == 0 ? 4'hf : command.arg[2][3:0], 1'b0);
-      "wrerr": write_reg(command.arg[0][11:0], command.arg[1], 4'hf, 1'b1);
-      // rd ADDR EXPECTED MASK
-      "rd": begin
-        read_reg(command.arg[0][11:0], data, 1'b0);
-        if ((data & command.arg[2]) !== (command.arg[1] & command.arg[2]))
-          script_error($sformatf(
-                       "read of %03h: %08h, expected %08h under mask %08h",
-                       command.arg[0][11:0],
-                       data,
-                       command.arg[1],
-                       command.arg[2]
-                       ));
-      end
-      "rderr": begin
-        read_reg(command.arg[0][11:0], data, 1'b1);
-        if (data !== 0)
-          script_error($sformatf("refused read of %03h returned %08h", command.arg[0][11:0], data));
-      end
+      u_apb.check_write(command.arg[0][11:0], command.arg[1], script_line(),
+                        command.arg[2] == 0 ? 4'hf : command.arg[2][3:0]);
+      "wrerr": u_apb.check_write(command.arg[0][11:0], command.arg[1], script_line(), 4'hf, 1'b1);
+      // rd ADDR EXPECTED MASK; rderr: refused, reading zero
+      "rd":
+      u_apb.check_read(command.arg[0][11:0], command.arg[1], script_line(), command.arg[2]);
+      "rderr": u_apb.check_read(command.arg[0][11:0], 32'h0, script_line(), '1, 1'b1);
       // submit TAG: wait for room in the job queue, draining statuses meanwhile
       "submit": begin
         poll(level);
@@ -355,12 +301,12 @@ module tb_det_host (
           idle_gap();
           poll(level);
         end
-        write_reg(AddrSubmit, command.arg[0], 4'hf, 1'b0);
+        u_apb.check_write(AddrSubmit, command.arg[0], script_line());
         submits++;
       end
       // submitnow TAG ERR: submit at once, expecting pslverr ERR
       "submitnow": begin
-        write_reg(AddrSubmit, command.arg[0], 4'h0, command.arg[1][0]);
+        u_apb.check_write(AddrSubmit, command.arg[0], script_line(), 4'h0, command.arg[1][0]);
         if (command.arg[1][0]) refused++;
         else submits++;
       end
@@ -380,7 +326,7 @@ module tb_det_host (
       "level": begin
         limit = 0;
         do begin
-          read_reg(AddrLevel, level, 1'b0);
+          read_reg(AddrLevel, level);
           limit++;
           if ((level & command.arg[0]) != command.arg[1]) idle_gap();
         end while ((level & command.arg[0]) != command.arg[1] && limit < 100000);
@@ -424,17 +370,10 @@ module tb_det_host (
 
   initial begin
     block_rst_n = 1'b1;
-    psel = 1'b0;
-    select_drive = 1'b0;
-    penable = 1'b0;
-    paddr = '0;
-    pwrite = 1'b0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
     done = 1'b0;
     wait (start);
     rng = new(seed, 3);
+    u_apb.filler = rng;
     foreach (script[i]) begin
       @(posedge clk);
       run_command(script[i]);

@@ -66,10 +66,9 @@ module tb_host (
   int cal_duration = -1;
   tb_rng rng;
 
-  // Job queue as the job tracker holds it when a transfer's response is
-  // sampled, which is its count before the edge the transfer completes at
-  int jobs_held = 0;
-  int unsigned pops_before = 0;
+  tb_apb_master #(
+      .NAME("decoder")
+  ) u_apb (.*);
 
   // Submits without a LEVEL read
   int unsigned nowait_submits = 0;
@@ -118,48 +117,16 @@ module tb_host (
     bus_busy = 1'b0;
   endtask
 
-  // Signals are driven at the falling edge and the completer sampled just
-  // after it, which keeps the handshake free of races in every simulator.
-  task automatic access (input bit write, input logic [11:0] addr, input logic [31:0] wdata, input logic [3:0] strb,
-                         output logic [31:0] rdata, output logic slverr);
-    paddr   = addr;
-    pwrite  = write;
-    pwdata  = write ? wdata : 32'h0;
-    pstrb   = write ? strb : 4'h0;
-    psel    = 1'b1;
-    penable = 1'b0;
-    @(negedge clk);
-    penable = 1'b1;
-    forever begin
-      #1;
-      if ($isunknown(pready)) fail("s_apb_pready is X");
-      if (pready === 1'b1) break;
-      @(negedge clk);
-    end
-    rdata  = prdata;
-    slverr = pslverr;
-`ifndef TSR_GATE
-    jobs_held   = tb_top.submitted - tb_top.popped;
-    pops_before = tb_top.popped;
-`endif
-    if ($isunknown(slverr) || (!write && $isunknown(rdata)))
-      fail($sformatf("APB %s of %h returned X", write ? "write" : "read", addr));
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
-  endtask
-
   task automatic bus_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
                            output logic slverr);
-    logic [31:0] unused;
     acquire();
-    access (1'b1, addr, data, strb, unused, slverr);
+    u_apb.write(addr, data, strb, slverr);
     release_bus();
   endtask
 
   task automatic bus_read(input logic [11:0] addr, output logic [31:0] data, output logic slverr);
     acquire();
-    access (1'b0, addr, 32'h0, 4'h0, data, slverr);
+    u_apb.read(addr, data, slverr);
     release_bus();
   endtask
 
@@ -184,14 +151,14 @@ module tb_host (
           repeat (2) @(negedge clk);
           reset_request = 1'b0;
         end
-        access (1'b1, AddrAlpha1, 32'h9abc_def1, 4'hF, data, slverr);
+        u_apb.write(AddrAlpha1, 32'h9abc_def1, 4'hF, slverr);
       join
       if (slverr !== 1'b0) fail("ALPHA1 write across the end of reset gave pslverr");
     end else begin
       repeat (length) @(negedge clk);
       reset_request = 1'b0;
       if (mode[0]) begin
-        access (1'b0, AddrId, 32'h0, 4'h0, data, slverr);
+        u_apb.read(AddrId, data, slverr);
         if (slverr !== 1'b0 || data !== IdValue)
           fail($sformatf("ID read in the first cycle after reset gave %h pslverr %b", data, slverr));
       end
@@ -199,29 +166,16 @@ module tb_host (
     do @(negedge clk); while (!rst_n);
 
     if (mode != 0) begin
-      check_read(AddrAlpha1, mode[1] ? 32'h9abc_def1 : 32'h0, "ALPHA1 after reset");
-      check_read(AddrMode, ModeReset, "MODE after reset");
-      check_read(AddrBypass, 32'h1F, "BYPASS after reset");
-      check_read(AddrLevel, 32'h0, "LEVEL after reset");
-      check_read(AddrIrqStatus, 32'h0, "IRQ_ST after reset");
-      check_read(AddrIrqEnable, 32'h0, "IRQ_EN after reset");
-      check_read(AddrStatus, 32'h0, "STATUS after reset");
+      u_apb.check_read(AddrAlpha1, mode[1] ? 32'h9abc_def1 : 32'h0, "ALPHA1 after reset");
+      u_apb.check_read(AddrMode, ModeReset, "MODE after reset");
+      u_apb.check_read(AddrBypass, 32'h1F, "BYPASS after reset");
+      u_apb.check_read(AddrLevel, 32'h0, "LEVEL after reset");
+      u_apb.check_read(AddrIrqStatus, 32'h0, "IRQ_ST after reset");
+      u_apb.check_read(AddrIrqEnable, 32'h0, "IRQ_EN after reset");
+      u_apb.check_read(AddrStatus, 32'h0, "STATUS after reset");
       if (irq !== 1'b0) fail("irq high after reset");
     end
     release_bus();
-  endtask
-
-  task automatic check_read(input logic [11:0] addr, input logic [31:0] value, input string what);
-    check_masked(addr, value, '1, what);
-  endtask
-
-  task automatic check_masked(input logic [11:0] addr, input logic [31:0] value, input logic [31:0] mask,
-                              input string what);
-    logic [31:0] data;
-    logic slverr;
-    access (1'b0, addr, 32'h0, 4'h0, data, slverr);
-    if (slverr !== 1'b0 || (data & mask) !== (value & mask))
-      fail($sformatf("%s: read %h pslverr %b, expected %h mask %h", what, data, slverr, value, mask));
   endtask
 
   // Submit without reading LEVEL first. The tracker's queue count decides
@@ -234,6 +188,9 @@ module tb_host (
   task automatic submit_nowait(input logic [7:0] tag, input int unsigned script_phase, input string where);
     logic [31:0] unused;
     logic slverr;
+    int jobs_held;
+    int unsigned pops_before;
+    int unsigned waits;
     bit full;
     bit refusal;
     bit accepted;
@@ -256,7 +213,13 @@ module tb_host (
       refusal = 1'b0;
       burst   = tb_pkg::decoding_now ? rng.range(1, 12) : rng.range(12, 48);
       for (int attempt = 0; attempt < burst && !accepted; attempt++) begin
-        access (1'b1, AddrSubmit, {24'h0, tag}, 4'hF, unused, slverr);
+        // The tracker's queue count is taken with the response, which is
+        // its count before the edge that completes the write.
+        u_apb.setup(1'b1, AddrSubmit, {24'h0, tag}, 4'hF);
+        u_apb.access(unused, slverr, waits);
+        jobs_held = tb_top.submitted - tb_top.popped;
+        pops_before = tb_top.popped;
+        u_apb.finish();
         full = jobs_held >= JobSlots;
         nowait_submits++;
         if (slverr !== full)
@@ -268,13 +231,14 @@ module tb_host (
         end else accepted = 1'b1;
       end
 
-      check_masked(AddrIrqStatus, refusal ? IrqSubmitOvf : 32'h0, IrqSubmitOvf, {where, ": SUBMIT_OVF after submit"});
+      u_apb.check_read(AddrIrqStatus, refusal ? IrqSubmitOvf : 32'h0, {where, ": SUBMIT_OVF after submit"},
+                       IrqSubmitOvf);
       if (refusal) begin
         // The tracker checks this read against its own count, which a decode
         // start may have lowered since the refusal.
-        access (1'b0, AddrLevel, 32'h0, 4'h0, unused, slverr);
-        access (1'b1, AddrIrqStatus, IrqSubmitOvf, 4'hF, unused, slverr);
-        check_masked(AddrIrqStatus, 32'h0, IrqSubmitOvf, {where, ": SUBMIT_OVF after its clear"});
+        u_apb.read(AddrLevel, unused, slverr);
+        u_apb.write(AddrIrqStatus, IrqSubmitOvf, 4'hF, slverr);
+        u_apb.check_read(AddrIrqStatus, 32'h0, {where, ": SUBMIT_OVF after its clear"}, IrqSubmitOvf);
       end
       release_bus();
       if (!accepted) repeat (rng.range(1, 24)) @(negedge clk);
@@ -285,7 +249,7 @@ module tb_host (
   task automatic pop_status(output bit valid);
     logic [31:0] data;
     logic slverr;
-    access (1'b0, AddrStatus, 32'h0, 4'h0, data, slverr);
+    u_apb.read(AddrStatus, data, slverr);
     if (slverr) fail("STATUS read returned pslverr");
     valid = data[31];
     if (valid) begin
@@ -348,11 +312,10 @@ module tb_host (
   endtask
 
   task automatic abort_write(output int setup_cycle);
-    logic [31:0] unused;
     logic slverr;
     setup_cycle = tb_pkg::cycle;
     tb_pkg::last_abort_write = setup_cycle;
-    access (1'b1, AddrAbort, 32'h1, 4'hF, unused, slverr);
+    u_apb.write(AddrAbort, 32'h1, 4'hF, slverr);
     if (slverr !== 1'b0) fail("abort write gave pslverr");
   endtask
 
@@ -590,13 +553,6 @@ module tb_host (
   initial begin
     string dir;
 
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
     reset_request = 1'b0;
     status_seq = 0;
     status_word = '0;
