@@ -1,5 +1,6 @@
 dv/tb/tb_pkg.sv
 dv/common/tb_apb_master.sv
+dv/common/tb_clock_reset.sv
 dv/det_tb/tb_det_pkg.sv
 dv/det_tb/tb_det_source.sv
 dv/det_tb/tb_det_sink.sv

@@ -3,10 +3,10 @@ module tb_det_top;
   import tb_pkg::*;
   import tb_det_pkg::*;
 
-  logic               clk = 1'b0;
+  logic               clk;
   logic               rst_n;
   logic               start = 1'b0;
-  logic               por_done = 1'b0;
+  logic               por_done;
   logic               block_rst_n;
 
   logic        [11:0] apb_paddr;
@@ -124,16 +124,16 @@ module tb_det_top;
     $fclose(fd);
   endtask
 
-  // Clock and reset
-  always #5 clk = ~clk;
+  // Clock and reset. The host's block reset joins rst_n here and not through hold, which would
+  // act a cycle later.
+  logic expired;
 
-  int unsigned por_count = 0;
-
-  always @(posedge clk) begin
-    tb_pkg::cycle <= tb_pkg::cycle + 1;
-    if (start && por_count < reset_cycles) por_count <= por_count + 1;
-    por_done <= start && por_count >= reset_cycles;
-  end
+  tb_clock_reset u_clock (
+      .*,
+      .hold(1'b0),
+      .rst_n(por_done),
+      .por_count()
+  );
 
   assign rst_n = por_done && block_rst_n;
 
@@ -362,7 +362,7 @@ module tb_det_top;
     fork
       wait (host_done);
       begin
-        while (tb_pkg::cycle < watchdog) @(posedge clk);
+        wait (expired);
         fail($sformatf(
              "watchdog at cycle %0d: beats in %0d, beats out %0d, statuses %0d, source done %b, host at line %0d",
              tb_pkg::cycle,

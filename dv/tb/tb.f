@@ -1,5 +1,6 @@
 dv/tb/tb_pkg.sv
 dv/common/tb_apb_master.sv
+dv/common/tb_clock_reset.sv
 dv/tb/tb_axis_source.sv
 dv/tb/tb_axis_sink.sv
 dv/tb/tb_scoreboard.sv

@@ -4,8 +4,8 @@ module tb_top;
 
   parameter int ENGINES = 4;
 
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
+  logic               clk;
+  logic               rst_n;
   logic               start = 1'b0;
 
   logic        [11:0] apb_paddr;
@@ -100,16 +100,14 @@ module tb_top;
   endtask
 
   // Clock and reset
-  always #5 clk = ~clk;
-
   logic reset_request;
-  int unsigned por_count = 0;
+  int unsigned por_count;
+  logic expired;
 
-  always @(posedge clk) begin
-    tb_pkg::cycle <= tb_pkg::cycle + 1;
-    if (start && por_count < reset_cycles) por_count <= por_count + 1;
-    rst_n <= start && por_count >= reset_cycles && !reset_request;
-  end
+  tb_clock_reset u_clock (
+      .*,
+      .hold(reset_request)
+  );
 
   // Design
   tsr_top #(
@@ -758,7 +756,7 @@ module tb_top;
 `endif
       end
       begin
-        while (tb_pkg::cycle < watchdog) @(posedge clk);
+        wait (expired);
         fail($sformatf(
              "watchdog at cycle %0d: beats in %0d, frames in %0d, frames out %0d, statuses %0d, source done %b, output done %b, status done %b, host done %b",
              tb_pkg::cycle,
