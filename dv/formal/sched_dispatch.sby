@@ -27,4 +27,5 @@ prep -top tsr_fv_sched
 [files]
 ../../rtl/tsr_defs.vh
 ../../rtl/tsr_scheduler.v
+tsr_fv_sched_dut.svh
 tsr_fv_sched.sv
