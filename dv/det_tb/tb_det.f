@@ -1,3 +1,4 @@
++incdir+dv/common
 dv/tb/tb_pkg.sv
 dv/common/tb_apb_master.sv
 dv/common/tb_clock_reset.sv
