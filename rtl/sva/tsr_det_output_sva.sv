@@ -128,6 +128,31 @@ module tsr_det_output_sva (
       !(drain && pack_issue && (drain_tslot == pack_slot_reg)))
   else $error("transposition slot written and read in one cycle");
 
+  // Transposition RAM enables: exactly on an access that the slot state allows
+  wire [1:0] tslot_ce = {tslot_ce_1, tslot_ce_0};
+  wire [1:0] tslot_write = {
+    drain && drain_tslot && slot_state_1 == SLOT_WRITING,
+    drain && !drain_tslot && slot_state_0 == SLOT_WRITING
+  };
+  wire [1:0] tslot_read = {
+    pack_issue && pack_slot_reg && slot_state_1 == SLOT_FULL,
+    pack_issue && !pack_slot_reg && slot_state_0 == SLOT_FULL
+  };
+
+  a_tslot_ce_reset :
+  assert property (@(posedge clk) !rst_n |-> tslot_ce == 2'b00)
+  else $error("transposition RAM enabled in reset");
+
+  a_tslot_ce_access :
+  assert property (@(posedge clk) disable iff (!rst_n) tslot_ce == (tslot_write | tslot_read))
+  else
+    $error(
+        "transposition RAM enables %b, allowed writes %b and reads %b",
+        tslot_ce,
+        tslot_write,
+        tslot_read
+    );
+
   // Cell buffer: never past its size, and cells past the count are zero
   a_buffer_count :
   assert property (@(posedge clk) disable iff (!rst_n) buf_count_reg <= 6'd32)
