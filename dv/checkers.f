@@ -1,5 +1,6 @@
 rtl/sva/tsr_engine_sva.sv
 rtl/sva/tsr_front_sva.sv
+rtl/sva/tsr_apb_sva.sv
 rtl/sva/tsr_host_sva.sv
 rtl/sva/tsr_lane_sva.sv
 rtl/sva/tsr_sched_sva.sv

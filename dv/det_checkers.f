@@ -1,3 +1,4 @@
+rtl/sva/tsr_apb_sva.sv
 rtl/sva/tsr_det_apb_regs_sva.sv
 rtl/sva/tsr_det_fifo_sva.sv
 rtl/sva/tsr_det_input_sva.sv

@@ -40,15 +40,12 @@ module tsr_det_apb_regs_sva (
   localparam [31:0] SHAPE_RESET = 32'h003F_017A;
   localparam [31:0] CTRL_RESET = 32'h0000_1003;
 
-  // Bus phases
-  wire access = s_apb_psel && s_apb_penable;
-  wire transfer = access && s_apb_pready;
-  wire write = transfer && s_apb_pwrite;
-  wire read = transfer && !s_apb_pwrite;
-  wire [11:0] offset = {s_apb_paddr[11:2], 2'b00};
-  wire [31:0] strobe_mask = {
-    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
-  };
+  wire read;
+  wire write;
+  wire [11:0] offset;
+  wire [31:0] strobe_mask;
+  wire submit;
+  wire submit_taken;
 
   // Register map
   logic mapped;
@@ -83,55 +80,42 @@ module tsr_det_apb_regs_sva (
   wire mode_legal = (mode_w >= 9'd32) && (mode_w <= 9'd384) && (mode_h >= 11'd4) &&
       (mode_h <= 11'd1024) && (mode_s != 2'd0);
 
-  wire submit = write && offset == REG_SUBMIT;
-  wire queue_full = job_count == 2'd2;
-  wire submit_taken = submit && !queue_full && mode_legal;
-  wire expected_error = !mapped || (submit && !submit_taken);
+  // Bus, responses, submit outcome and interrupt
+  tsr_apb_sva #(
+      .REG_SUBMIT(REG_SUBMIT),
+      .REG_STATUS(REG_STATUS),
+      .REG_IRQ_ST(REG_IRQ_ST),
+      .REG_IRQ_EN(REG_IRQ_EN),
+      .IRQ_REGISTERED(0)
+  ) u_apb_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr),
+      .mapped(mapped),
+      .mode_legal(mode_legal),
+      .queue_full(job_count == 2'd2),
+      .job_push(job_push),
+      .status_avail(status_count != 3'd0),
+      .status_pop(status_pop),
+      .len_err_event(len_err_event),
+      .irq(irq),
+      .read(read),
+      .write(write),
+      .offset(offset),
+      .strobe_mask(strobe_mask),
+      .submit(submit),
+      .submit_taken(submit_taken)
+  );
 
-  // Interrupt causes
-  logic [3:0] sticky_q;
-  logic [3:0] enable_q;
-  wire [3:0] cause_set = {submit && !mode_legal, len_err_event, submit && queue_full, 1'b0};
-  wire [3:0] cause_clear =
-      (write && offset == REG_IRQ_ST && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
-  wire [3:0] causes = {sticky_q[3:1], status_count != 3'd0};
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sticky_q <= 4'd0;
-      enable_q <= 4'd0;
-    end else begin
-      sticky_q <= ((sticky_q & ~cause_clear) | cause_set) & 4'b1110;
-      if (write && offset == REG_IRQ_EN && s_apb_pstrb[0]) enable_q <= s_apb_pwdata[3:0];
-    end
-  end
-
-  // Reset
-  a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq)
-  else $error("pready or irq high in reset");
-
-  // Responses
-  a_pslverr :
-  assert property (@(posedge clk) disable iff (!rst_n) transfer |-> s_apb_pslverr == expected_error)
-  else
-    $error(
-        "pslverr %b at offset %h, expected %b",
-        $sampled(
-            s_apb_pslverr
-        ),
-        $sampled(
-            offset
-        ),
-        $sampled(
-            expected_error
-        )
-    );
-
-  a_unmapped_data :
-  assert property (@(posedge clk) disable iff (!rst_n) read && !mapped |-> s_apb_prdata == 32'd0)
-  else $error("read of unmapped offset %h returned %h", offset, s_apb_prdata);
-
+  // Reads of the write-only and level registers
   a_submit_reads_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
       read && offset == REG_SUBMIT |-> s_apb_prdata == 32'd0)
@@ -145,32 +129,7 @@ module tsr_det_apb_regs_sva (
         "LEVEL read %h with %0d jobs and %0d status words", s_apb_prdata, job_count, status_count
     );
 
-  a_irq_registers_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read && (offset == REG_IRQ_ST || offset == REG_IRQ_EN) |->
-      s_apb_prdata == {28'd0, (offset == REG_IRQ_ST) ? causes : enable_q})
-  else $error("interrupt register at %h read %h", offset, s_apb_prdata);
-
-  // Submit: a refused one leaves the queue alone
-  a_submit :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> job_push == submit_taken)
-  else
-    $error(
-        "job push %b, expected %b with %0d jobs and mode legal %b",
-        $sampled(
-            job_push
-        ),
-        $sampled(
-            submit_taken
-        ),
-        $sampled(
-            job_count
-        ),
-        $sampled(
-            mode_legal
-        )
-    );
-
+  // A refused submit leaves the queue alone
   a_refused_submit :
   assert property (@(posedge clk) disable iff (!rst_n)
       submit && !submit_taken && !job_pop |=> job_count == $past(
@@ -190,11 +149,6 @@ module tsr_det_apb_regs_sva (
       ((status_count != 3'd0) || s_apb_prdata == 32'd0))
   else $error("STATUS read with wrong pop, VALID or data");
 
-  a_status_pop_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && status_pop |-> read && offset == REG_STATUS)
-  else $error("status pop without a STATUS read");
-
   a_status_full :
   assert property (@(posedge clk) disable iff (!rst_n) status_full == (status_count == 3'd4))
   else $error("status full %b with %0d words", $sampled(status_full), $sampled(status_count));
@@ -205,11 +159,6 @@ module tsr_det_apb_regs_sva (
       status_count
   ) + 3'd1)
   else $error("a status push was lost");
-
-  // Interrupt: the OR of the enabled causes
-  a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(causes & enable_q))
-  else $error("irq %b, causes %b, enables %b", $sampled(irq), $sampled(causes), $sampled(enable_q));
 
 endmodule
 

@@ -44,15 +44,12 @@ module tsr_apb_regs_sva (
   localparam [31:0] MODE_FIELDS = 32'h031F_773F;
   localparam [2:0] JOBS = 3'd4;
 
-  // Bus phases
-  wire access = s_apb_psel && s_apb_penable;
-  wire transfer = access && s_apb_pready;
-  wire write = transfer && s_apb_pwrite;
-  wire read = transfer && !s_apb_pwrite;
-  wire [11:0] offset = {s_apb_paddr[11:2], 2'b00};
-  wire [31:0] strobe_mask = {
-    {8{s_apb_pstrb[3]}}, {8{s_apb_pstrb[2]}}, {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}
-  };
+  wire read;
+  wire write;
+  wire [11:0] offset;
+  wire [31:0] strobe_mask;
+  wire submit;
+  wire submit_taken;
 
   // Register map
   logic mapped;
@@ -80,70 +77,49 @@ module tsr_apb_regs_sva (
   wire mode_legal = (mode_n >= 6'd32) && (mode_r inside {3'd3, 3'd5, 3'd7}) &&
       (mode_p inside {3'd3, 3'd4, 3'd5}) && (mode_cap >= 5'd1) && (mode_cap <= 5'd16);
 
-  // Submit outcome
-  wire submit = write && offset == REG_SUBMIT;
-  wire queue_full = job_count == JOBS;
-  wire submit_taken = submit && !queue_full && mode_legal;
-  wire expected_error = !mapped || (submit && !submit_taken);
-
-  // Interrupt causes, enables and the registered line
-  logic [3:0] sticky_q;
-  logic [3:0] enable_q;
-  logic irq_q;
+  // Abort request, one cycle after its write
   logic abort_q;
-
-  wire [3:0] cause_set = {submit && !mode_legal, len_err_event, submit && queue_full, 1'b0};
-  wire [3:0] cause_clear =
-      (write && offset == REG_IRQ_STATUS && s_apb_pstrb[0]) ? s_apb_pwdata[3:0] : 4'd0;
-  wire [3:0] causes = {sticky_q[3:1], stat_level != 4'd0};
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sticky_q <= 4'd0;
-      enable_q <= 4'd0;
-      irq_q <= 1'b0;
-      abort_q <= 1'b0;
-    end else begin
-      sticky_q <= ((sticky_q & ~cause_clear) | cause_set) & 4'b1110;
-      if (write && offset == REG_IRQ_ENABLE && s_apb_pstrb[0]) enable_q <= s_apb_pwdata[3:0];
-      irq_q   <= |(causes & enable_q);
-      abort_q <= write && offset == REG_ABORT && s_apb_pwdata[0];
-    end
+    if (!rst_n) abort_q <= 1'b0;
+    else abort_q <= write && offset == REG_ABORT && s_apb_pwdata[0];
   end
 
-  // Transfers
-  a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |-> !s_apb_pready && !irq)
-  else $error("pready or irq high in reset");
+  // Bus, responses, submit outcome and interrupt
+  tsr_apb_sva #(
+      .REG_SUBMIT(REG_SUBMIT),
+      .REG_STATUS(REG_STATUS),
+      .REG_IRQ_ST(REG_IRQ_STATUS),
+      .REG_IRQ_EN(REG_IRQ_ENABLE),
+      .IRQ_REGISTERED(1)
+  ) u_apb_sva (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr),
+      .mapped(mapped),
+      .mode_legal(mode_legal),
+      .queue_full(job_count == JOBS),
+      .job_push(job_push),
+      .status_avail(stat_level != 4'd0),
+      .status_pop(stat_pop),
+      .len_err_event(len_err_event),
+      .irq(irq),
+      .read(read),
+      .write(write),
+      .offset(offset),
+      .strobe_mask(strobe_mask),
+      .submit(submit),
+      .submit_taken(submit_taken)
+  );
 
-  // The testbench releases rst_n at a clock edge, where disable iff already sees it high but the
-  // sampled values are still those of reset. Checks of outputs that are not gated by reset
-  // therefore also require the sampled rst_n.
-  a_access_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && access |-> s_apb_pready)
-  else $error("an access phase outside reset was held waiting");
-
-  // Responses
-  a_pslverr :
-  assert property (@(posedge clk) disable iff (!rst_n) transfer |-> s_apb_pslverr == expected_error)
-  else
-    $error(
-        "pslverr %b at offset %h, expected %b",
-        $sampled(
-            s_apb_pslverr
-        ),
-        $sampled(
-            offset
-        ),
-        $sampled(
-            expected_error
-        )
-    );
-
-  a_unmapped_data :
-  assert property (@(posedge clk) disable iff (!rst_n) read && !mapped |-> s_apb_prdata == 32'd0)
-  else $error("read of unmapped offset %h returned %h", $sampled(offset), $sampled(s_apb_prdata));
-
+  // Register reads
   a_identity_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       read && (offset == REG_ID || offset == REG_VERSION) |->
@@ -155,32 +131,7 @@ module tsr_apb_regs_sva (
       read && offset == REG_MODE |-> s_apb_prdata == (mode_q & MODE_FIELDS))
   else $error("MODE read %h, expected %h", $sampled(s_apb_prdata), $sampled(mode_q) & MODE_FIELDS);
 
-  a_irq_registers_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      read && (offset == REG_IRQ_STATUS || offset == REG_IRQ_ENABLE) |->
-      s_apb_prdata == {28'd0, (offset == REG_IRQ_STATUS) ? causes : enable_q})
-  else $error("interrupt register at %h read %h", $sampled(offset), $sampled(s_apb_prdata));
-
-  // Submit and abort
-  a_submit :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> job_push == submit_taken)
-  else
-    $error(
-        "job push %b, expected %b with %0d jobs queued and mode legal %b",
-        $sampled(
-            job_push
-        ),
-        $sampled(
-            submit_taken
-        ),
-        $sampled(
-            job_count
-        ),
-        $sampled(
-            mode_legal
-        )
-    );
-
+  // Abort
   a_abort_request :
   assert property (@(posedge clk) disable iff (!rst_n) abort_req == abort_q)
   else $error("abort_req does not follow the ABORT writes");
@@ -195,25 +146,6 @@ module tsr_apb_regs_sva (
       read && (offset == REG_STATUS) |->
       (stat_pop == !stat_empty) && (s_apb_prdata[`TSR_STAT_VALID] == !stat_empty))
   else $error("status read with wrong pop or VALID");
-
-  a_status_pop_source :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rst_n && stat_pop |-> read && (offset == REG_STATUS))
-  else $error("status pop without a STATUS read");
-
-  // Interrupt
-  a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == irq_q)
-  else
-    $error(
-        "irq %b, expected %b from the causes and enables of the cycle before",
-        $sampled(
-            irq
-        ),
-        $sampled(
-            irq_q
-        )
-    );
 
 endmodule
 
