@@ -13,10 +13,11 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang -I . tsr_input.v tsr_fv_input.sv --top tsr_fv_input
+read_slang -I . tsr_input.v tsr_input_order_sva.sv tsr_fv_input.sv --top tsr_fv_input
 prep -top tsr_fv_input
 
 [files]
 ../../rtl/tsr_defs.vh
 ../../rtl/tsr_input.v
+../../rtl/sva/tsr_input_order_sva.sv
 tsr_fv_input.sv

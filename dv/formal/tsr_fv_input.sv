@@ -103,81 +103,33 @@ module tsr_fv_input (
     else if (user_close) held_reg <= 1'b1;
   end
 
-  // The same frames one cycle later, where their writes reach the banks
-  reg open_late_reg;
-  reg done_late_reg;
-  reg open_marked_late_reg;
-  reg [5:0] open_n_late_reg;
-
-  always @(posedge clk) begin
-    open_late_reg <= rst_n && opening;
-    done_late_reg <= rst_n && load_done;
-    open_marked_late_reg <= job_marked;
-    open_n_late_reg <= job_n;
-  end
-
-  // Frame whose writes are due and the next element to write
-  reg wframe_reg;
-  reg wdropped_reg;
-  reg [5:0] n_reg;
-  reg [5:0] row_reg;
-  reg [5:0] col_reg;
-
-  wire write_frame = wframe_reg || open_late_reg;
-  wire write_dropped = open_late_reg ? open_marked_late_reg : wdropped_reg;
-  wire [5:0] n = open_late_reg ? open_n_late_reg : n_reg;
-
-  wire [5:0] row1 = (col_reg == n - 6'd1) ? row_reg + 6'd1 : row_reg;
-  wire [5:0] col1 = (col_reg == n - 6'd1) ? 6'd0 : col_reg + 6'd1;
-  wire [5:0] row2 = (col1 == n - 6'd1) ? row1 + 6'd1 : row1;
-  wire [5:0] col2 = (col1 == n - 6'd1) ? 6'd0 : col1 + 6'd1;
-
-  wire [5:0] row_after = smp_wr_en[1] ? row2 : smp_wr_en[0] ? row1 : row_reg;
-  wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : col_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || done_late_reg) begin
-      wframe_reg <= 1'b0;
-      row_reg <= 6'd0;
-      col_reg <= 6'd0;
-    end else begin
-      wframe_reg <= write_frame;
-      row_reg <= row_after;
-      col_reg <= col_after;
-    end
-    if (open_late_reg) begin
-      wdropped_reg <= open_marked_late_reg;
-      n_reg <= open_n_late_reg;
-    end
-  end
-
-  // Half of the frame's first write
-  reg half_set_reg;
-  reg half_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || done_late_reg) half_set_reg <= 1'b0;
-    else if (smp_wr_en[0]) half_set_reg <= 1'b1;
-    if (smp_wr_en[0] && !half_set_reg) half_reg <= smp_wr_half;
-  end
-
-  wire [1:0] bank0 = row_reg[1:0] + col_reg[1:0];
-  wire [1:0] bank1 = row1[1:0] + col1[1:0];
-  wire [ADDR_W-1:0] addr0 = row_reg * 16 + col_reg / 4;
-  wire [ADDR_W-1:0] addr1 = row1 * 16 + col1 / 4;
+  // Next element to write, one cycle behind the port, and its bank and address
+  tsr_input_order_sva order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .opening(opening),
+      .load_done(load_done),
+      .job_marked(job_marked),
+      .job_n(job_n),
+      .smp_wr_en(smp_wr_en),
+      .smp_wr_half(smp_wr_half)
+  );
 
   always @(posedge clk) begin
     if (rst_n) begin
       a_pair_banks_differ : assert (smp_wr_en != 2'b11 || smp_wr_bank[1:0] != smp_wr_bank[3:2]);
       a_second_write_pairs : assert (!smp_wr_en[1] || smp_wr_en[0]);
-      a_write_in_frame : assert (smp_wr_en == 2'b00 || (write_frame && !write_dropped));
-      a_write_first : assert (!smp_wr_en[0] || (smp_wr_bank[1:0] == bank0 && smp_wr_addr[ADDR_W-1:0] == addr0));
+      a_write_in_frame : assert (smp_wr_en == 2'b00 || (order.write_frame && !order.write_dropped));
+      a_write_first : assert (!smp_wr_en[0] ||
+          (smp_wr_bank[1:0] == order.bank0 && smp_wr_addr[ADDR_W-1:0] == order.addr0));
       a_write_second : assert (!smp_wr_en[1] ||
-          (smp_wr_bank[3:2] == bank1 && smp_wr_addr[2*ADDR_W-1:ADDR_W] == addr1));
-      a_write_inside : assert (!smp_wr_en[0] || row_reg < n);
-      a_write_half : assert (!smp_wr_en[0] || !half_set_reg || smp_wr_half == half_reg);
-      a_frame_complete : assert (!done_late_reg || write_dropped || (row_after == n && col_after == 6'd0));
-      a_dropped_empty : assert (!done_late_reg || !write_dropped || (row_after == 6'd0 && col_after == 6'd0));
+          (smp_wr_bank[3:2] == order.bank1 && smp_wr_addr[2*ADDR_W-1:ADDR_W] == order.addr1));
+      a_write_inside : assert (!smp_wr_en[0] || order.row_reg < order.n);
+      a_write_half : assert (!smp_wr_en[0] || !order.half_set_reg || smp_wr_half == order.half_reg);
+      a_frame_complete : assert (!order.done_late_reg || order.write_dropped ||
+          (order.row_after == order.n && order.col_after == 6'd0));
+      a_dropped_empty : assert (!order.done_late_reg || !order.write_dropped ||
+          (order.row_after == 6'd0 && order.col_after == 6'd0));
       a_done_in_frame : assert (!load_done || in_frame);
       a_done_flag : assert (!load_done || load_dropped == dropped);
       a_held : assert (dut.held_reg == held_reg);
@@ -189,11 +141,12 @@ module tsr_fv_input (
   // Reachability: a pair across a row end, a zero fill after an early tlast, a dropped frame
   always @(posedge clk) begin
     if (rst_n) begin
-      c_row_change : cover (smp_wr_en == 2'b11 && row1 != row_reg && n[0]);
+      c_row_change : cover (smp_wr_en == 2'b11 && order.row1 != order.row_reg && order.n[0]);
       c_fill : cover (dut.state_reg == 2'd2 && dut.write_pair);
       c_dropped : cover (load_done && load_dropped);
       c_user_fill : cover (user_close && dut.state_reg == 2'd1 && !dut.drop_reg);
-      c_held_write : cover (open_late_reg && smp_wr_en == 2'b11 && frame_reg && !dropped_reg && $past(dut.take_reg));
+      c_held_write : cover (order.open_late_reg && smp_wr_en == 2'b11 && frame_reg && !dropped_reg &&
+          $past(dut.take_reg));
     end
   end
 
@@ -202,36 +155,40 @@ module tsr_fv_input (
   always @(posedge clk) begin
     if (rst_n) begin
       l_state : assert (frame_reg == (dut.state_reg != 2'd0));
-      l_late_open : assert ((frame_reg && !wframe_reg) == (open_late_reg && !done_late_reg));
-      l_late_frame : assert (wframe_reg == (!open_late_reg && (frame_reg || done_late_reg)));
-      l_done_gap : assert (!done_late_reg || (!frame_reg && !dut.tready_reg));
-      l_late_dropped : assert (!frame_reg || (open_late_reg ? open_marked_late_reg : wdropped_reg) == dropped_reg);
-      l_late_n : assert (!frame_reg || (open_late_reg ? open_n_late_reg : n_reg) == dut.n_last_reg + 6'd1);
-      l_write_idle : assert (frame_reg || done_late_reg || !dut.wr_en_reg[0]);
+      l_late_open : assert ((frame_reg && !order.frame_reg) ==
+          (order.open_late_reg && !order.done_late_reg));
+      l_late_frame : assert (order.frame_reg == (!order.open_late_reg && (frame_reg || order.done_late_reg)));
+      l_done_gap : assert (!order.done_late_reg || (!frame_reg && !dut.tready_reg));
+      l_late_dropped : assert (!frame_reg || order.write_dropped == dropped_reg);
+      l_late_n : assert (!frame_reg || order.n == dut.n_last_reg + 6'd1);
+      l_write_idle : assert (frame_reg || order.done_late_reg || !dut.wr_en_reg[0]);
       l_position : assert (!frame_reg || dut.drop_reg || (dut.state_reg == 2'd3) ||
-          (dut.row_reg == row_after && dut.col_reg == col_after));
+          (dut.row_reg == order.row_after && dut.col_reg == order.col_after));
       l_idle_position : assert (frame_reg || (dut.row_reg == 6'd0 && dut.col_reg == 6'd0));
-      l_skip : assert (dut.state_reg != 2'd3 || dropped_reg || (row_after == n && col_after == 6'd0));
+      l_skip : assert (dut.state_reg != 2'd3 || dropped_reg ||
+          (order.row_after == order.n && order.col_after == 6'd0));
       l_size : assert (!frame_reg || (dut.n_last_reg >= `TSR_NMIN - 1 && dut.n_last_reg <= `TSR_NMAX - 1));
-      l_write_size : assert (!write_frame || (n >= `TSR_NMIN && n <= `TSR_NMAX));
+      l_write_size : assert (!order.write_frame || (order.n >= `TSR_NMIN && order.n <= `TSR_NMAX));
       l_inside : assert (!frame_reg || ((dut.state_reg == 2'd3) ? (dut.row_reg == dut.n_last_reg + 6'd1 &&
           dut.col_reg <= 6'd1) : (dut.row_reg <= dut.n_last_reg)));
       l_even : assert (!frame_reg || (dut.state_reg == 2'd3) ||
           ((dut.row_reg[0] & !dut.n_last_reg[0]) ^ dut.col_reg[0]) == 1'b0);
-      l_col : assert (!write_frame || col_reg < n);
+      l_col : assert (!order.write_frame || order.col_reg < order.n);
       l_drop : assert (!frame_reg || dut.drop_reg == dropped_reg);
-      l_drop_position : assert (!write_frame || !write_dropped || (row_reg == 6'd0 && col_reg == 6'd0));
-      l_drop_write : assert (!write_frame || !write_dropped || !dut.wr_en_reg[0]);
+      l_drop_position : assert (!order.write_frame || !order.write_dropped ||
+          (order.row_reg == 6'd0 && order.col_reg == 6'd0));
+      l_drop_write : assert (!order.write_frame || !order.write_dropped || !dut.wr_en_reg[0]);
       l_drop_inside : assert (!frame_reg || !dropped_reg || dut.row_reg <= dut.n_last_reg + 6'd1);
       l_held_idle : assert (!held_reg || !frame_reg || dut.state_reg == 2'd2);
-      l_take_held : assert (!dut.take_reg || (held_reg && dut.state_reg == 2'd0 && !done_late_reg));
+      l_take_held : assert (!dut.take_reg || (held_reg && dut.state_reg == 2'd0 && !order.done_late_reg));
       l_ready : assert (dut.state_reg != 2'd0 || !dut.tready_reg ||
           (job_valid_reg && dut.n_last_reg == job_n_reg - 6'd1 && job_n_reg >= `TSR_NMIN && job_n_reg <= `TSR_NMAX));
       l_fill : assert (dut.state_reg != 2'd2 || !dut.tready_reg);
-      l_idle : assert (write_frame || (row_reg == 6'd0 && col_reg == 6'd0));
-      l_half : assert (!frame_reg || !half_set_reg || dut.half_reg == half_reg);
-      l_half_pending : assert (!dut.wr_en_reg[0] || !half_set_reg || dut.wr_half_reg == half_reg);
-      l_half_set : assert (half_set_reg == (write_frame && (row_reg != 6'd0 || col_reg != 6'd0)));
+      l_idle : assert (order.write_frame || (order.row_reg == 6'd0 && order.col_reg == 6'd0));
+      l_half : assert (!frame_reg || !order.half_set_reg || dut.half_reg == order.half_reg);
+      l_half_pending : assert (!dut.wr_en_reg[0] || !order.half_set_reg || dut.wr_half_reg == order.half_reg);
+      l_half_set : assert (order.half_set_reg ==
+          (order.write_frame && (order.row_reg != 6'd0 || order.col_reg != 6'd0)));
     end
   end
 

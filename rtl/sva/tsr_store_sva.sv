@@ -99,79 +99,31 @@ module tsr_input_sva (
   a_take_after_idle :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !take_reg);
 
-  // The writes reach the banks one cycle after their beat, so the frames that
-  // the write checks follow are the port's frames one cycle late.
-  logic open_late_reg;
-  logic done_late_reg;
-  logic open_marked_late_reg;
-  logic [5:0] open_n_late_reg;
+  // Next element in order, one cycle behind the port
+  tsr_input_order_sva order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .opening(opening),
+      .load_done(load_done),
+      .job_marked(job_marked),
+      .job_n(job_n),
+      .smp_wr_en(smp_wr_en),
+      .smp_wr_half(smp_wr_half)
+  );
 
+  // The first pair of a frame opened by a held beat carries that beat
   logic open_held_late_reg;
   logic [SYM2_W-1:0] open_data_late_reg;
 
   always_ff @(posedge clk) begin
-    open_late_reg <= rst_n && opening;
-    done_late_reg <= rst_n && load_done;
-    open_marked_late_reg <= job_marked;
-    open_n_late_reg <= job_n;
     open_held_late_reg <= take_reg;
     open_data_late_reg <= model_held_data_reg;
   end
 
-  // The first pair of a frame opened by a held beat carries that beat
   a_held_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-    open_late_reg && open_held_late_reg && smp_wr_en[0] |-> smp_wr_data == open_data_late_reg);
-
-  // Next element in order
-  logic model_frame_reg;
-  logic model_dropped_reg;
-  logic [5:0] model_n_reg;
-  logic [5:0] model_row_reg;
-  logic [5:0] model_col_reg;
-
-  wire write_frame = model_frame_reg || open_late_reg;
-  wire write_dropped = open_late_reg ? open_marked_late_reg : model_dropped_reg;
-  wire [5:0] n = open_late_reg ? open_n_late_reg : model_n_reg;
-
-  wire [5:0] row1 = (model_col_reg == n - 6'd1) ? model_row_reg + 6'd1 : model_row_reg;
-  wire [5:0] col1 = (model_col_reg == n - 6'd1) ? 6'd0 : model_col_reg + 6'd1;
-  wire [5:0] row2 = (col1 == n - 6'd1) ? row1 + 6'd1 : row1;
-  wire [5:0] col2 = (col1 == n - 6'd1) ? 6'd0 : col1 + 6'd1;
-
-  wire [5:0] row_after = smp_wr_en[1] ? row2 : smp_wr_en[0] ? row1 : model_row_reg;
-  wire [5:0] col_after = smp_wr_en[1] ? col2 : smp_wr_en[0] ? col1 : model_col_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || done_late_reg) begin
-      model_frame_reg <= 1'b0;
-      model_row_reg   <= 6'd0;
-      model_col_reg   <= 6'd0;
-    end else begin
-      model_frame_reg <= write_frame;
-      model_row_reg   <= row_after;
-      model_col_reg   <= col_after;
-    end
-    if (open_late_reg) begin
-      model_dropped_reg <= open_marked_late_reg;
-      model_n_reg <= open_n_late_reg;
-    end
-  end
-
-  wire [1:0] bank0 = model_row_reg[1:0] + model_col_reg[1:0];
-  wire [1:0] bank1 = row1[1:0] + col1[1:0];
-  wire [ADDR_W-1:0] addr0 = ADDR_W'(model_row_reg) * 16 + ADDR_W'(model_col_reg >> 2);
-  wire [ADDR_W-1:0] addr1 = ADDR_W'(row1) * 16 + ADDR_W'(col1 >> 2);
-
-  // Half of the frame's first write
-  logic model_half_set_reg;
-  logic model_half_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || done_late_reg) model_half_set_reg <= 1'b0;
-    else if (smp_wr_en[0]) model_half_set_reg <= 1'b1;
-    if (smp_wr_en[0] && !model_half_set_reg) model_half_reg <= smp_wr_half;
-  end
+    order.open_late_reg && open_held_late_reg && smp_wr_en[0] |->
+      smp_wr_data == open_data_late_reg);
 
   // Elements the writes actually reach, decoded from bank and address, and the frame's bitmap
   wire [5:0] written_row0 = smp_wr_addr[ADDR_W-1:4];
@@ -185,7 +137,7 @@ module tsr_input_sva (
   wire [12:0] written_count = written_count_reg + 13'(smp_wr_en[0]) + 13'(smp_wr_en[1]);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || done_late_reg) begin
+    if (!rst_n || order.done_late_reg) begin
       for (int row = 0; row < 64; row++) written_reg[row] <= '0;
       written_count_reg <= '0;
     end else begin
@@ -198,44 +150,46 @@ module tsr_input_sva (
   // Every write lands on the next element in order, once, inside the frame
   a_write_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|smp_wr_en) |-> write_frame && !write_dropped);
+      (|smp_wr_en) |-> order.write_frame && !order.write_dropped);
 
   a_write_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[0] |-> (smp_wr_bank[1:0] == bank0) && (smp_wr_addr[ADDR_W-1:0] == addr0));
+    smp_wr_en[0] |-> (smp_wr_bank[1:0] == order.bank0) && (smp_wr_addr[ADDR_W-1:0] == order.addr0));
 
   a_write_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[1] |-> (smp_wr_bank[3:2] == bank1) && (smp_wr_addr[2*ADDR_W-1:ADDR_W] == addr1));
+    smp_wr_en[1] |->
+      (smp_wr_bank[3:2] == order.bank1) && (smp_wr_addr[2*ADDR_W-1:ADDR_W] == order.addr1));
 
   a_write_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) smp_wr_en[0] |-> model_row_reg < n);
+  assert property (@(posedge clk) disable iff (!rst_n) smp_wr_en[0] |-> order.row_reg < order.n);
 
   a_write_once_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[0] |-> (written_row0 < n) && (written_col0 < n) &&
+    smp_wr_en[0] |-> (written_row0 < order.n) && (written_col0 < order.n) &&
       !written_reg[written_row0][written_col0]);
 
   a_write_once_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[1] |-> (written_row1 < n) && (written_col1 < n) &&
+    smp_wr_en[1] |-> (written_row1 < order.n) && (written_col1 < order.n) &&
       !written_reg[written_row1][written_col1] &&
       ({written_row1, written_col1} != {written_row0, written_col0}));
 
   a_write_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-    smp_wr_en[0] && model_half_set_reg |-> smp_wr_half == model_half_reg);
+    smp_wr_en[0] && order.half_set_reg |-> smp_wr_half == order.half_reg);
 
   // Frame end: load_done comes with the last request, and the last write lands a cycle later
   a_frame_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_late_reg && !write_dropped |-> (row_after == n) && (col_after == 6'd0) &&
-      (written_count == 13'(n) * 13'(n)));
+    order.done_late_reg && !order.write_dropped |->
+      (order.row_after == order.n) && (order.col_after == 6'd0) &&
+      (written_count == 13'(order.n) * 13'(order.n)));
 
   a_dropped_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_late_reg && write_dropped |-> (row_after == 6'd0) && (col_after == 6'd0) &&
-      (written_count == 13'd0));
+    order.done_late_reg && order.write_dropped |->
+      (order.row_after == 6'd0) && (order.col_after == 6'd0) && (written_count == 13'd0));
 
   a_done_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |-> in_frame);
