@@ -625,6 +625,16 @@ bind tsr_input tsr_input_sva u_input_sva (
     .take_reg(take_reg)
 );
 
+// One pin of the eight sample or decision RAMs, bank 0 of half 0 in the lowest bits
+`define TSR_STORE_BANK_PINS(ram, pin) { \
+  g_half[1].g_bank[3].ram.pin, g_half[1].g_bank[2].ram.pin, g_half[1].g_bank[1].ram.pin, \
+  g_half[1].g_bank[0].ram.pin, g_half[0].g_bank[3].ram.pin, g_half[0].g_bank[2].ram.pin, \
+  g_half[0].g_bank[1].ram.pin, g_half[0].g_bank[0].ram.pin}
+
+// One pin of the four extrinsic RAMs, bank 0 in the lowest bits
+`define TSR_STORE_EXT_PINS(pin) { \
+  g_ext[3].u_ext.pin, g_ext[2].u_ext.pin, g_ext[1].u_ext.pin, g_ext[0].u_ext.pin}
+
 bind tsr_frame_store tsr_frame_store_sva #(
     .ENGINES(ENGINES)
 ) u_frame_store_sva (
@@ -664,79 +674,20 @@ bind tsr_frame_store tsr_frame_store_sva #(
     .ext_rd_en(ext_rd_en),
     .smp_ce(smp_ce),
     .dec_ce(dec_ce),
-    .smp_ram_ce({
-      g_half[1].g_bank[3].u_smp.ce,
-      g_half[1].g_bank[2].u_smp.ce,
-      g_half[1].g_bank[1].u_smp.ce,
-      g_half[1].g_bank[0].u_smp.ce,
-      g_half[0].g_bank[3].u_smp.ce,
-      g_half[0].g_bank[2].u_smp.ce,
-      g_half[0].g_bank[1].u_smp.ce,
-      g_half[0].g_bank[0].u_smp.ce
-    }),
-    .smp_ram_we({
-      g_half[1].g_bank[3].u_smp.we,
-      g_half[1].g_bank[2].u_smp.we,
-      g_half[1].g_bank[1].u_smp.we,
-      g_half[1].g_bank[0].u_smp.we,
-      g_half[0].g_bank[3].u_smp.we,
-      g_half[0].g_bank[2].u_smp.we,
-      g_half[0].g_bank[1].u_smp.we,
-      g_half[0].g_bank[0].u_smp.we
-    }),
-    .smp_ram_addr({
-      g_half[1].g_bank[3].u_smp.addr,
-      g_half[1].g_bank[2].u_smp.addr,
-      g_half[1].g_bank[1].u_smp.addr,
-      g_half[1].g_bank[0].u_smp.addr,
-      g_half[0].g_bank[3].u_smp.addr,
-      g_half[0].g_bank[2].u_smp.addr,
-      g_half[0].g_bank[1].u_smp.addr,
-      g_half[0].g_bank[0].u_smp.addr
-    }),
-    .dec_ram_ce({
-      g_half[1].g_bank[3].u_dec.ce,
-      g_half[1].g_bank[2].u_dec.ce,
-      g_half[1].g_bank[1].u_dec.ce,
-      g_half[1].g_bank[0].u_dec.ce,
-      g_half[0].g_bank[3].u_dec.ce,
-      g_half[0].g_bank[2].u_dec.ce,
-      g_half[0].g_bank[1].u_dec.ce,
-      g_half[0].g_bank[0].u_dec.ce
-    }),
-    .dec_ram_we({
-      g_half[1].g_bank[3].u_dec.we,
-      g_half[1].g_bank[2].u_dec.we,
-      g_half[1].g_bank[1].u_dec.we,
-      g_half[1].g_bank[0].u_dec.we,
-      g_half[0].g_bank[3].u_dec.we,
-      g_half[0].g_bank[2].u_dec.we,
-      g_half[0].g_bank[1].u_dec.we,
-      g_half[0].g_bank[0].u_dec.we
-    }),
-    .dec_ram_addr({
-      g_half[1].g_bank[3].u_dec.addr,
-      g_half[1].g_bank[2].u_dec.addr,
-      g_half[1].g_bank[1].u_dec.addr,
-      g_half[1].g_bank[0].u_dec.addr,
-      g_half[0].g_bank[3].u_dec.addr,
-      g_half[0].g_bank[2].u_dec.addr,
-      g_half[0].g_bank[1].u_dec.addr,
-      g_half[0].g_bank[0].u_dec.addr
-    }),
-    .ext_ram_rd_en({
-      g_ext[3].u_ext.rd_en, g_ext[2].u_ext.rd_en, g_ext[1].u_ext.rd_en, g_ext[0].u_ext.rd_en
-    }),
-    .ext_ram_rd_addr({
-      g_ext[3].u_ext.rd_addr, g_ext[2].u_ext.rd_addr, g_ext[1].u_ext.rd_addr, g_ext[0].u_ext.rd_addr
-    }),
-    .ext_ram_wr_en({
-      g_ext[3].u_ext.wr_en, g_ext[2].u_ext.wr_en, g_ext[1].u_ext.wr_en, g_ext[0].u_ext.wr_en
-    }),
-    .ext_ram_wr_addr({
-      g_ext[3].u_ext.wr_addr, g_ext[2].u_ext.wr_addr, g_ext[1].u_ext.wr_addr, g_ext[0].u_ext.wr_addr
-    })
+    .smp_ram_ce(`TSR_STORE_BANK_PINS(u_smp, ce)),
+    .smp_ram_we(`TSR_STORE_BANK_PINS(u_smp, we)),
+    .smp_ram_addr(`TSR_STORE_BANK_PINS(u_smp, addr)),
+    .dec_ram_ce(`TSR_STORE_BANK_PINS(u_dec, ce)),
+    .dec_ram_we(`TSR_STORE_BANK_PINS(u_dec, we)),
+    .dec_ram_addr(`TSR_STORE_BANK_PINS(u_dec, addr)),
+    .ext_ram_rd_en(`TSR_STORE_EXT_PINS(rd_en)),
+    .ext_ram_rd_addr(`TSR_STORE_EXT_PINS(rd_addr)),
+    .ext_ram_wr_en(`TSR_STORE_EXT_PINS(wr_en)),
+    .ext_ram_wr_addr(`TSR_STORE_EXT_PINS(wr_addr))
 );
+
+`undef TSR_STORE_BANK_PINS
+`undef TSR_STORE_EXT_PINS
 
 bind tsr_output tsr_output_sva u_output_sva (
     .clk(clk),
