@@ -83,31 +83,14 @@ module tsr_fv_input (
     if (rst_n && !load_done_reg) assume (fill_half == fill_half_reg && (fill_free || !fill_free_reg));
   end
 
-  // Frames as the port delimits them. A tuser beat inside a frame ends it and is held until
-  // the input takes it as the first beat of the next frame.
-  reg frame_reg;
-  reg dropped_reg;
-  reg held_reg;
-
-  wire accept = s_axis_tvalid && s_axis_tready;
-  wire user_close = frame_reg && accept && s_axis_tuser;
-  wire opening = (!frame_reg && accept && s_axis_tuser) || dut.take_reg;
-  wire in_frame = frame_reg || opening;
-  wire dropped = opening ? job_marked : dropped_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || load_done) frame_reg <= 1'b0;
-    else frame_reg <= in_frame;
-    if (opening) dropped_reg <= job_marked;
-    if (!rst_n || dut.take_reg) held_reg <= 1'b0;
-    else if (user_close) held_reg <= 1'b1;
-  end
-
-  // Next element to write, one cycle behind the port, and its bank and address
+  // Frames as the port delimits them, and the next element to write
   tsr_input_order_sva order (
       .clk(clk),
       .rst_n(rst_n),
-      .opening(opening),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tuser(s_axis_tuser),
+      .take_reg(dut.take_reg),
       .load_done(load_done),
       .job_marked(job_marked),
       .job_n(job_n),
@@ -130,11 +113,12 @@ module tsr_fv_input (
           (order.row_after == order.n && order.col_after == 6'd0));
       a_dropped_empty : assert (!order.done_late_reg || !order.write_dropped ||
           (order.row_after == 6'd0 && order.col_after == 6'd0));
-      a_done_in_frame : assert (!load_done || in_frame);
-      a_done_flag : assert (!load_done || load_dropped == dropped);
-      a_held : assert (dut.held_reg == held_reg);
-      a_held_not_ready : assert (!held_reg || !s_axis_tready);
-      a_take : assert (!dut.take_reg || (held_reg && !frame_reg && job_valid && (fill_free || job_marked)));
+      a_done_in_frame : assert (!load_done || order.in_frame);
+      a_done_flag : assert (!load_done || load_dropped == order.dropped);
+      a_held : assert (dut.held_reg == order.held_reg);
+      a_held_not_ready : assert (!order.held_reg || !s_axis_tready);
+      a_take : assert (!dut.take_reg ||
+          (order.held_reg && !order.frame_reg && job_valid && (fill_free || job_marked)));
     end
   end
 
@@ -144,9 +128,9 @@ module tsr_fv_input (
       c_row_change : cover (smp_wr_en == 2'b11 && order.row1 != order.row_reg && order.n[0]);
       c_fill : cover (dut.state_reg == 2'd2 && dut.write_pair);
       c_dropped : cover (load_done && load_dropped);
-      c_user_fill : cover (user_close && dut.state_reg == 2'd1 && !dut.drop_reg);
-      c_held_write : cover (order.open_late_reg && smp_wr_en == 2'b11 && frame_reg && !dropped_reg &&
-          $past(dut.take_reg));
+      c_user_fill : cover (order.user_close && dut.state_reg == 2'd1 && !dut.drop_reg);
+      c_held_write : cover (order.open_late_reg && smp_wr_en == 2'b11 && order.frame_reg &&
+          !order.dropped_reg && $past(dut.take_reg));
     end
   end
 
@@ -154,38 +138,41 @@ module tsr_fv_input (
   // harness's while a write waits in the write stage.
   always @(posedge clk) begin
     if (rst_n) begin
-      l_state : assert (frame_reg == (dut.state_reg != 2'd0));
-      l_late_open : assert ((frame_reg && !order.frame_reg) ==
+      l_state : assert (order.frame_reg == (dut.state_reg != 2'd0));
+      l_late_open : assert ((order.frame_reg && !order.write_frame_reg) ==
           (order.open_late_reg && !order.done_late_reg));
-      l_late_frame : assert (order.frame_reg == (!order.open_late_reg && (frame_reg || order.done_late_reg)));
-      l_done_gap : assert (!order.done_late_reg || (!frame_reg && !dut.tready_reg));
-      l_late_dropped : assert (!frame_reg || order.write_dropped == dropped_reg);
-      l_late_n : assert (!frame_reg || order.n == dut.n_last_reg + 6'd1);
-      l_write_idle : assert (frame_reg || order.done_late_reg || !dut.wr_en_reg[0]);
-      l_position : assert (!frame_reg || dut.drop_reg || (dut.state_reg == 2'd3) ||
+      l_late_frame : assert (order.write_frame_reg ==
+          (!order.open_late_reg && (order.frame_reg || order.done_late_reg)));
+      l_done_gap : assert (!order.done_late_reg || (!order.frame_reg && !dut.tready_reg));
+      l_late_dropped : assert (!order.frame_reg || order.write_dropped == order.dropped_reg);
+      l_late_n : assert (!order.frame_reg || order.n == dut.n_last_reg + 6'd1);
+      l_write_idle : assert (order.frame_reg || order.done_late_reg || !dut.wr_en_reg[0]);
+      l_position : assert (!order.frame_reg || dut.drop_reg || (dut.state_reg == 2'd3) ||
           (dut.row_reg == order.row_after && dut.col_reg == order.col_after));
-      l_idle_position : assert (frame_reg || (dut.row_reg == 6'd0 && dut.col_reg == 6'd0));
-      l_skip : assert (dut.state_reg != 2'd3 || dropped_reg ||
+      l_idle_position : assert (order.frame_reg || (dut.row_reg == 6'd0 && dut.col_reg == 6'd0));
+      l_skip : assert (dut.state_reg != 2'd3 || order.dropped_reg ||
           (order.row_after == order.n && order.col_after == 6'd0));
-      l_size : assert (!frame_reg || (dut.n_last_reg >= `TSR_NMIN - 1 && dut.n_last_reg <= `TSR_NMAX - 1));
+      l_size : assert (!order.frame_reg ||
+          (dut.n_last_reg >= `TSR_NMIN - 1 && dut.n_last_reg <= `TSR_NMAX - 1));
       l_write_size : assert (!order.write_frame || (order.n >= `TSR_NMIN && order.n <= `TSR_NMAX));
-      l_inside : assert (!frame_reg || ((dut.state_reg == 2'd3) ? (dut.row_reg == dut.n_last_reg + 6'd1 &&
-          dut.col_reg <= 6'd1) : (dut.row_reg <= dut.n_last_reg)));
-      l_even : assert (!frame_reg || (dut.state_reg == 2'd3) ||
+      l_inside : assert (!order.frame_reg || ((dut.state_reg == 2'd3) ?
+          (dut.row_reg == dut.n_last_reg + 6'd1 && dut.col_reg <= 6'd1) : (dut.row_reg <= dut.n_last_reg)));
+      l_even : assert (!order.frame_reg || (dut.state_reg == 2'd3) ||
           ((dut.row_reg[0] & !dut.n_last_reg[0]) ^ dut.col_reg[0]) == 1'b0);
       l_col : assert (!order.write_frame || order.col_reg < order.n);
-      l_drop : assert (!frame_reg || dut.drop_reg == dropped_reg);
+      l_drop : assert (!order.frame_reg || dut.drop_reg == order.dropped_reg);
       l_drop_position : assert (!order.write_frame || !order.write_dropped ||
           (order.row_reg == 6'd0 && order.col_reg == 6'd0));
       l_drop_write : assert (!order.write_frame || !order.write_dropped || !dut.wr_en_reg[0]);
-      l_drop_inside : assert (!frame_reg || !dropped_reg || dut.row_reg <= dut.n_last_reg + 6'd1);
-      l_held_idle : assert (!held_reg || !frame_reg || dut.state_reg == 2'd2);
-      l_take_held : assert (!dut.take_reg || (held_reg && dut.state_reg == 2'd0 && !order.done_late_reg));
+      l_drop_inside : assert (!order.frame_reg || !order.dropped_reg || dut.row_reg <= dut.n_last_reg + 6'd1);
+      l_held_idle : assert (!order.held_reg || !order.frame_reg || dut.state_reg == 2'd2);
+      l_take_held : assert (!dut.take_reg ||
+          (order.held_reg && dut.state_reg == 2'd0 && !order.done_late_reg));
       l_ready : assert (dut.state_reg != 2'd0 || !dut.tready_reg ||
           (job_valid_reg && dut.n_last_reg == job_n_reg - 6'd1 && job_n_reg >= `TSR_NMIN && job_n_reg <= `TSR_NMAX));
       l_fill : assert (dut.state_reg != 2'd2 || !dut.tready_reg);
       l_idle : assert (order.write_frame || (order.row_reg == 6'd0 && order.col_reg == 6'd0));
-      l_half : assert (!frame_reg || !order.half_set_reg || dut.half_reg == order.half_reg);
+      l_half : assert (!order.frame_reg || !order.half_set_reg || dut.half_reg == order.half_reg);
       l_half_pending : assert (!dut.wr_en_reg[0] || !order.half_set_reg || dut.wr_half_reg == order.half_reg);
       l_half_set : assert (order.half_set_reg ==
           (order.write_frame && (order.row_reg != 6'd0 || order.col_reg != 6'd0)));

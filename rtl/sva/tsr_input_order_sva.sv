@@ -1,14 +1,16 @@
-// Element that the input's next sample write must carry, and where the frame store keeps it
+// Frames of the input as its port delimits them, and the element each sample write must carry
 `include "tsr_defs.vh"
 
-// The writes reach the banks one cycle after their beat, so the frames followed here are the
-// port's frames one cycle late. The input checker and the input's formal harness instantiate
-// it and read its signals by hierarchical name.
+// The input's checker and its formal harness both instantiate this model and read its signals
+// by hierarchical name.
 module tsr_input_order_sva (
     input clk,
     input rst_n,
 
-    input       opening,
+    input       s_axis_tvalid,
+    input       s_axis_tready,
+    input       s_axis_tuser,
+    input       take_reg,
     input       load_done,
     input       job_marked,
     input [5:0] job_n,
@@ -18,7 +20,28 @@ module tsr_input_order_sva (
 
   localparam ADDR_W = `TSR_ADDR_W;
 
-  // Frames one cycle late
+  // Frames as the port delimits them. A tuser beat inside a frame ends it and is held
+  // until the input takes it as the first beat of the next frame.
+  logic frame_reg;
+  logic dropped_reg;
+  logic held_reg;
+
+  wire  accept = s_axis_tvalid && s_axis_tready;
+  wire  user_close = frame_reg && accept && s_axis_tuser;
+  wire  opening = (!frame_reg && accept && s_axis_tuser) || take_reg;
+  wire  in_frame = frame_reg || opening;
+  wire  dropped = opening ? job_marked : dropped_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load_done) frame_reg <= 1'b0;
+    else frame_reg <= in_frame;
+    if (opening) dropped_reg <= job_marked;
+    if (!rst_n || take_reg) held_reg <= 1'b0;
+    else if (user_close) held_reg <= 1'b1;
+  end
+
+  // The writes reach the banks one cycle after their beat, so they belong to the port's
+  // frames one cycle late
   logic open_late_reg;
   logic done_late_reg;
   logic open_marked_late_reg;
@@ -32,14 +55,14 @@ module tsr_input_order_sva (
   end
 
   // Frame whose writes are due and the next element to write
-  logic frame_reg;
-  logic dropped_reg;
+  logic write_frame_reg;
+  logic write_dropped_reg;
   logic [5:0] n_reg;
   logic [5:0] row_reg;
   logic [5:0] col_reg;
 
-  wire write_frame = frame_reg || open_late_reg;
-  wire write_dropped = open_late_reg ? open_marked_late_reg : dropped_reg;
+  wire write_frame = write_frame_reg || open_late_reg;
+  wire write_dropped = open_late_reg ? open_marked_late_reg : write_dropped_reg;
   wire [5:0] n = open_late_reg ? open_n_late_reg : n_reg;
 
   wire [5:0] row1 = (col_reg == n - 6'd1) ? row_reg + 6'd1 : row_reg;
@@ -52,16 +75,16 @@ module tsr_input_order_sva (
 
   always_ff @(posedge clk) begin
     if (!rst_n || done_late_reg) begin
-      frame_reg <= 1'b0;
-      row_reg   <= 6'd0;
-      col_reg   <= 6'd0;
+      write_frame_reg <= 1'b0;
+      row_reg <= 6'd0;
+      col_reg <= 6'd0;
     end else begin
-      frame_reg <= write_frame;
-      row_reg   <= row_after;
-      col_reg   <= col_after;
+      write_frame_reg <= write_frame;
+      row_reg <= row_after;
+      col_reg <= col_after;
     end
     if (open_late_reg) begin
-      dropped_reg <= open_marked_late_reg;
+      write_dropped_reg <= open_marked_late_reg;
       n_reg <= open_n_late_reg;
     end
   end

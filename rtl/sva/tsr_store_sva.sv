@@ -62,48 +62,14 @@ module tsr_input_sva (
   a_load_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !load_done);
 
-  // Frames as the port delimits them. A tuser beat inside a frame ends it and is held
-  // until the input takes it as the first beat of the next frame.
-  logic frame_reg;
-  logic dropped_reg;
-  logic model_held_reg;
-  logic [SYM2_W-1:0] model_held_data_reg;
-
-  wire accept = s_axis_tvalid && s_axis_tready;
-  wire user_close = frame_reg && accept && s_axis_tuser;
-  wire opening = (!frame_reg && accept && s_axis_tuser) || take_reg;
-  wire in_frame = frame_reg || opening;
-  wire dropped = opening ? job_marked : dropped_reg;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || load_done) frame_reg <= 1'b0;
-    else frame_reg <= in_frame;
-    if (opening) dropped_reg <= job_marked;
-    if (!rst_n || take_reg) model_held_reg <= 1'b0;
-    else if (user_close) model_held_reg <= 1'b1;
-    if (user_close) model_held_data_reg <= s_axis_tdata[SYM2_W-1:0];
-  end
-
-  a_held_after_tuser :
-  assert property (@(posedge clk) disable iff (!rst_n) held_reg == model_held_reg);
-
-  a_held_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) held_reg |-> !s_axis_tready);
-
-  a_take_between_frames :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    take_reg |-> held_reg && !frame_reg && (state_reg == ST_IDLE) && job_valid &&
-      (fill_free || job_marked));
-
-  // The held beat opens the next frame no earlier than a beat at the port could
-  a_take_after_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !take_reg);
-
-  // Next element in order, one cycle behind the port
+  // Frames as the port delimits them, and the next element to write
   tsr_input_order_sva order (
       .clk(clk),
       .rst_n(rst_n),
-      .opening(opening),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tuser(s_axis_tuser),
+      .take_reg(take_reg),
       .load_done(load_done),
       .job_marked(job_marked),
       .job_n(job_n),
@@ -111,13 +77,35 @@ module tsr_input_sva (
       .smp_wr_half(smp_wr_half)
   );
 
+  // Data of the beat held after a tuser inside a frame
+  logic [SYM2_W-1:0] held_data_reg;
+
+  always_ff @(posedge clk) begin
+    if (order.user_close) held_data_reg <= s_axis_tdata[SYM2_W-1:0];
+  end
+
+  a_held_after_tuser :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg == order.held_reg);
+
+  a_held_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) held_reg |-> !s_axis_tready);
+
+  a_take_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_reg |-> held_reg && !order.frame_reg && (state_reg == ST_IDLE) && job_valid &&
+      (fill_free || job_marked));
+
+  // The held beat opens the next frame no earlier than a beat at the port could
+  a_take_after_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |=> !take_reg);
+
   // The first pair of a frame opened by a held beat carries that beat
   logic open_held_late_reg;
   logic [SYM2_W-1:0] open_data_late_reg;
 
   always_ff @(posedge clk) begin
     open_held_late_reg <= take_reg;
-    open_data_late_reg <= model_held_data_reg;
+    open_data_late_reg <= held_data_reg;
   end
 
   a_held_data :
@@ -192,10 +180,10 @@ module tsr_input_sva (
       (order.row_after == 6'd0) && (order.col_after == 6'd0) && (written_count == 13'd0));
 
   a_done_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> order.in_frame);
 
   a_done_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> load_dropped == dropped);
+  assert property (@(posedge clk) disable iff (!rst_n) load_done |-> load_dropped == order.dropped);
 
 endmodule
 
