@@ -5,6 +5,9 @@
 SIM_TEMPLATE := poppy sim {files} --top {top} --seed {seed} {args}
 SIM_FILELIST_OPT := -f
 
+# simulator option for a folder that keeps compiled builds, so that runs of one testbench compile it once
+SIM_CACHE_OPT := --cache
+
 # synthesis read of the design: latches, loops, undriven and multiply driven nets refused
 ELAB_CMD = gatesyn lint --top $(1) --rules chip --no-latches $(foreach f,$(2),--ours $(f)) -f $(3)
 
