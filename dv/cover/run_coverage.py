@@ -9,7 +9,7 @@ import pathlib
 import re
 import subprocess
 import sys
-import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
@@ -19,17 +19,15 @@ import run_tests  # noqa: E402
 import run_units  # noqa: E402
 
 BUILD = ROOT / "build" / "coverage"
-COVER_SOURCE = "dv/cover/tsr_cover.sv"
+VERILATOR_BUILDS = os.path.join("build", "verilator")
+COVER_SOURCE = run_tests.COVER_SOURCE
 DET_COVER_SOURCE = "dv/cover/tsr_det_cover.sv"
 COVER_SOURCES = [COVER_SOURCE, DET_COVER_SOURCE]
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 TIMEOUT_S = 1800
-BUILD_TIMEOUT_S = 3600
-
-VERILATOR = ["verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-             "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+BUILDS_AT_ONCE = 2
 
 # The reset test checks for unknown values, which a two-state build cannot hold
 FOUR_STATE_ONLY = {"reset_x"}
@@ -40,77 +38,68 @@ BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
 # Builds
 
-def build_binary(name, filelists, top, extra, jobs, binary_name=None):
-    """One Verilator build into build/coverage/build_<name>; returns (binary, error or None)."""
-    folder = BUILD / f"build_{name}"
-    folder.mkdir(parents=True, exist_ok=True)
-    binary = folder / (binary_name or f"V{top}")
-    command = VERILATOR + ["-j", str(jobs), "--top-module", top, "-Mdir", str(folder / "obj"),
-                           "-o", str(binary)] + extra
-    # One file list without repeats, because Verilator refuses a file, and so a bind, read twice
-    merged = []
-    for filelist in filelists:
-        for line in (ROOT / filelist).read_text().splitlines():
-            if line.strip() and line.strip() not in merged:
-                merged.append(line.strip())
-    (folder / "files.f").write_text("\n".join(merged) + "\n")
-    command += ["-f", str(folder / "files.f")]
-    log = folder / "build.log"
-    with open(log, "w") as handle:
-        try:
-            code = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=BUILD_TIMEOUT_S).returncode
-        except subprocess.TimeoutExpired:
-            return binary, f"build time-out, {log.relative_to(ROOT)}"
-    if code != 0 or not binary.exists():
-        return binary, f"build failed, {log.relative_to(ROOT)}"
-    return binary, None
+def unit_binary(top):
+    return ROOT / VERILATOR_BUILDS / top / f"V{top}"
 
 
-def top_binary_dir():
-    return BUILD / "build_tb_top"
+def build_unit(unit, jobs):
+    """A unit testbench with line and cover-point coverage; returns error text or None.
 
-
-def build_top(engines, jobs):
-    """tb_top with the cover points bound in, named the way run_tests expects its binaries."""
-    _, error = build_binary("tb_top", run_tests.FILE_LISTS, run_tests.TOP,
-                            [f"-GENGINES={engines}", COVER_SOURCE], jobs,
-                            f"V{run_tests.TOP}_{engines}")
-    return error
+    A unit testbench runs one to three short seeds, so its build leaves out the C++ optimizer, which
+    takes most of the build's time (on tb_engine about half of it, for runs three times as long).
+    """
+    top = unit[3]
+    return run_tests.verilate(top, unit[2], ["-CFLAGS", "-O0"], os.path.join(VERILATOR_BUILDS, top),
+                              str(unit_binary(top)), jobs)
 
 
 def build_det_top(jobs):
     """tb_det_top with the read detector's cover points bound in."""
-    _, error = build_binary("tb_det_top", det_tests.file_lists(), det_tests.TOP, [DET_COVER_SOURCE], jobs)
-    return error
+    return run_tests.verilate(det_tests.TOP, det_tests.file_lists(), [DET_COVER_SOURCE],
+                              os.path.join(VERILATOR_BUILDS, det_tests.TOP), str(unit_binary(det_tests.TOP)), jobs)
 
 
-def det_binary():
-    return BUILD / "build_tb_det_top" / f"V{det_tests.TOP}"
+def build_list(engine_counts, units, jobs):
+    """(top, build, arguments) of every build, the largest first. Each build runs on every core."""
+    builds = []
+    if engine_counts:
+        builds.append(("tb_top", run_tests.build_verilator, (engine_counts, jobs)))
+    builds.append((det_tests.TOP, build_det_top, (jobs,)))
+    for top, unit in sorted(units.items(), key=lambda item: -len(item[1][2])):
+        builds.append((top, build_unit, (unit, jobs)))
+    return builds
+
+
+def build_only(engine_counts, units, jobs):
+    """The builds one after another; prints one line a build and no count."""
+    status = 0
+    for top, build, build_args in build_list(engine_counts, units, jobs):
+        started = time.monotonic()
+        error = build(*build_args)
+        print(f"{top}: {error or 'built'} ({time.monotonic() - started:.0f} s)", flush=True)
+        status |= bool(error)
+    return status
 
 
 # Runs
 
-def run_unit(unit, seed, build_future, gate):
+def run_unit(unit, seed, error):
     name, _, _, top, _, _ = unit
     label = f"{name}_s{seed}"
-    binary, error = build_future.result()
     if error:
         return label, False, error
     dat = BUILD / label / "coverage.dat"
     if dat.exists():
         dat.unlink()
-    template = (f"{binary} {{args}} +verilator+seed+{{seed}} +verilator+rand+reset+2 "
+    template = (f"{unit_binary(top)} {{args}} +verilator+seed+{{seed}} +verilator+rand+reset+2 "
                 f"+verilator+coverage+file+{dat}")
-    with gate:
-        label, ok, reason = run_units.run_one(unit, seed, template, "-f", BUILD, None, TIMEOUT_S)
+    label, ok, reason = run_units.run_one(unit, seed, template, "-f", BUILD, None, TIMEOUT_S)
     if ok and not dat.exists():
         return label, False, "no coverage written"
     return label, ok, reason
 
 
-def run_case(name, case, build_future, gate):
-    error = build_future.result()
+def run_case(name, case, error):
     if error:
         return name, False, error
     dat = BUILD / name / "coverage.dat"
@@ -118,16 +107,14 @@ def run_case(name, case, build_future, gate):
         dat.unlink()
     args = argparse.Namespace(verilator=True, timeout=TIMEOUT_S, sim_template=None, sim_cmd=None,
                               filelist_opt="-f")
-    with gate:
-        ok, reason, _ = run_tests.run_case(args, name, case)
+    ok, reason, _ = run_tests.run_case(args, name, case, os.path.relpath(BUILD, ROOT))
     if ok and not dat.exists():
         return name, False, "no coverage written"
     return name, ok, reason
 
 
-def run_det_case(name, case, build_future, gate):
-    """One read detector case, generated as det_tests does and run on the coverage build."""
-    error = build_future.result()
+def run_det_case(name, case, error):
+    """One read detector case, generated once for every runner and run on the coverage build."""
     if error:
         return name, False, error
     folder = BUILD / name
@@ -135,31 +122,18 @@ def run_det_case(name, case, build_future, gate):
     dat = folder / "coverage.dat"
     if dat.exists():
         dat.unlink()
-    out_dir = os.path.relpath(folder, ROOT)
-    case_file = os.path.join(det_tests.CASES, name + ".json")
-    code, _ = run_tests.run_logged([sys.executable, os.path.join("dv", "det_gen_case.py"), case_file,
-                                    "--out", out_dir], str(folder / "gen.log"), timeout=det_tests.GEN_TIMEOUT)
-    if code != 0:
-        return name, False, "case generation failed or timed out (gen.log)"
+    case_dir, error = run_tests.prepared_case(os.path.join(det_tests.CASES, name + ".json"), det_tests.GENERATOR)
+    if error:
+        return name, False, error
     seed = str(case.get("seed", 1))
-    command = [str(det_binary()), f"+case={out_dir}", f"+seed={seed}", f"+verilator+seed+{seed}",
+    command = [str(unit_binary(det_tests.TOP)), f"+case={case_dir}", f"+seed={seed}", f"+verilator+seed+{seed}",
                "+verilator+rand+reset+2", f"+verilator+coverage+file+{dat}"]
     log = folder / "sim.log"
-    with gate:
-        code, _ = run_tests.run_logged(command, str(log), timeout=TIMEOUT_S)
+    code, _ = run_tests.run_logged(command, str(log), timeout=TIMEOUT_S)
     ok, reason = run_tests.read_verdict(str(log), name, code, TIMEOUT_S)
     if ok and not dat.exists():
         return name, False, "no coverage written"
     return name, ok, reason
-
-
-def simulator_command_with_coverage(args, case, out_dir):
-    """run_tests' own command with the coverage file of the case added."""
-    command = ORIGINAL_SIMULATOR_COMMAND(args, case, out_dir)
-    return command + [f"+verilator+coverage+file+{os.path.join(out_dir, 'coverage.dat')}"]
-
-
-ORIGINAL_SIMULATOR_COMMAND = run_tests.simulator_command
 
 
 # Coverage database
@@ -282,6 +256,8 @@ def main():
                         help="first seed of each unit and the smoke cases only")
     parser.add_argument("--detector", action="store_true",
                         help="the read detector's units and cases only, its files in the figures")
+    parser.add_argument("--build-only", action="store_true",
+                        help="make the Verilator builds and run nothing, so that a later run finds them done")
     args = parser.parse_args()
     BUILD.mkdir(parents=True, exist_ok=True)
 
@@ -292,10 +268,6 @@ def main():
         print("coverage: 0 passed, 1 failed")
         return 1
 
-    # Cases come from run_tests, written into build/coverage/<case> and run on this build's tb_top
-    run_tests.TESTS_DIR = os.path.relpath(BUILD, ROOT)
-    run_tests.VERILATOR_DIR = os.path.relpath(top_binary_dir(), ROOT)
-    run_tests.simulator_command = simulator_command_with_coverage
     cases = {} if args.detector else run_tests.load_cases([], args.smoke)
     det_cases = det_tests.load_cases([])
     engine_counts = sorted({case.get("engines", run_tests.DEFAULT_ENGINES) for case in cases.values()})
@@ -310,26 +282,36 @@ def main():
     for unit in coverage_units:
         units.setdefault(unit[3], unit)
 
-    known = set(run_tests.load_known_failures())
-    gate = threading.BoundedSemaphore(args.jobs)
-    # At most --jobs builds at once, each with its own -j
-    with concurrent.futures.ThreadPoolExecutor(max(1, min(len(units) + 2, args.jobs))) as builder, \
-            concurrent.futures.ThreadPoolExecutor(args.jobs) as runner:
-        top_build = builder.submit(build_top, engine_counts[0], args.jobs) if cases else None
-        det_build = builder.submit(build_det_top, args.jobs)
-        unit_builds = {top: builder.submit(build_binary, top, unit[2], top, [], 2)
-                       for top, unit in units.items()}
-        runs = []
-        for unit in coverage_units:
-            for seed in unit[4][:1] if args.smoke else unit[4]:
-                runs.append(runner.submit(run_unit, unit, seed, unit_builds[unit[3]], gate))
-        for name, case in cases.items():
-            runs.append(runner.submit(run_case, name, case, top_build, gate))
-        for name, case in det_cases.items():
-            runs.append(runner.submit(run_det_case, name, case, det_build, gate))
+    # Runs of each build
+    runs = {}
+    if cases:
+        runs["tb_top"] = [(run_case, name, case) for name, case in cases.items()]
+    runs[det_tests.TOP] = [(run_det_case, name, case) for name, case in det_cases.items()]
+    for unit in coverage_units:
+        for seed in unit[4][:1] if args.smoke else unit[4]:
+            runs.setdefault(unit[3], []).append((run_unit, unit, seed))
 
-        results = []
-        for future in concurrent.futures.as_completed(runs):
+    if args.build_only:
+        return build_only(engine_counts, units, args.jobs)
+
+    known = set(run_tests.load_known_failures())
+    results = []
+    builds = {}
+    with concurrent.futures.ThreadPoolExecutor(BUILDS_AT_ONCE) as builder, \
+            concurrent.futures.ThreadPoolExecutor(args.jobs) as runner:
+        for top, build, build_args in build_list(engine_counts if cases else [], units, args.jobs):
+            builds[builder.submit(build, *build_args)] = top
+
+        # Each build's runs start as soon as it is done
+        started = []
+        for build in concurrent.futures.as_completed(builds):
+            try:
+                error = build.result()
+            except Exception as fault:  # a runner fault fails the build's runs, never skips them
+                error = f"build error: {fault}"
+            for run, *run_args in runs.get(builds[build], []):
+                started.append(runner.submit(run, *run_args, error))
+        for future in concurrent.futures.as_completed(started):
             label, ok, reason = future.result()
             results.append((label, ok, reason))
             print(f"{'PASS' if ok else 'FAIL'} {label}{'' if ok else ': ' + reason}", flush=True)

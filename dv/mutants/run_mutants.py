@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
@@ -25,6 +26,8 @@ MAX_WAIVERS = 2
 DET_PREFIX = "rtl/tsr_det_"
 MOVE_LIMIT = 30
 TIMEOUT_S = 900
+# The equivalence proof of M36 took 5 minutes on eight cores and 11 on two
+PROOF_TIMEOUT_S = 3600
 
 
 class LineGone(Exception):
@@ -182,24 +185,18 @@ def det_case_names():
     return [name for name in DET_FIRST if name in names] + [name for name in names if name not in DET_FIRST]
 
 
-def run_det_case(name, copy, folder, args):
+def run_det_case(name, copy, folder, args, cache_dir, gate=None):
     """One read detector case against the copy: (ok, reason)."""
     out_dir = folder / name
     out_dir.mkdir(parents=True, exist_ok=True)
-    case_file = os.path.join(det_tests.CASES, name + ".json")
-    code, _ = top_tests.run_logged([sys.executable, os.path.join("dv", "det_gen_case.py"), case_file,
-                                    "--out", str(out_dir)], str(out_dir / "gen.log"),
-                                   timeout=det_tests.GEN_TIMEOUT)
-    if code != 0:
+    case_dir, error = top_tests.prepared_case(os.path.join(det_tests.CASES, name + ".json"), det_tests.GENERATOR)
+    if error:
         return False, "vector generator failed"
-    seed = str(det_tests.load_cases([name])[name].get("seed", 1))
-    lists = [run_units.copy_filelist(path, str(copy), out_dir) for path in det_tests.file_lists()]
-    files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
-    plusargs = f"+case={out_dir} +seed={seed}"
-    command = args.sim_template.replace("{files}", files).replace("{top}", det_tests.TOP)
-    command = command.replace("{seed}", seed).replace("{args}", plusargs)
+    case = det_tests.load_cases([name])[name]
+    lists = [run_units.copy_filelist(path, str(copy)) for path in det_tests.file_lists()]
+    command = det_tests.simulator_command(args, case, case_dir, lists, str(cache_dir))
     log = out_dir / "sim.log"
-    code, _ = top_tests.run_logged(command.split(), str(log), timeout=args.timeout)
+    code, _ = top_tests.gated_run(gate, DET_TOP[0], command, str(log), args.timeout)
     if code is None:
         return False, "time-out"
     ok, reason = top_tests.read_verdict(str(log), name, code, args.timeout)
@@ -243,32 +240,62 @@ def run_proof(sby, copy, folder, timeout):
         if path.suffix in (".v", ".vh"):
             (work / "mutant" / path.name).write_text(pattern.sub(r"\1_mutant", path.read_text()))
 
+    # The tasks run side by side, because the proof takes far longer than the cover task
     tasks = re.search(r"^\[tasks\]\n(.*?)^\[", sby.read_text(), re.MULTILINE | re.DOTALL)
-    for task in tasks.group(1).split() if tasks else [None]:
-        command = ["sby", "-f", sby.name] + ([task] if task else [])
-        try:
-            result = subprocess.run(command, cwd=work, capture_output=True, text=True,
-                                    timeout=timeout, env=dict(os.environ, TMPDIR="/tmp"))
-        except FileNotFoundError:
-            return "error", "sby not found"
-        except subprocess.TimeoutExpired:
-            return "time-out", f"{sby.stem} {task}"
-        (work / f"{task}.log").write_text(result.stdout + result.stderr)
-        status = re.search(r"DONE \((\w+), rc=\d+\)", result.stdout)
-        if result.returncode != 0 or not status or status.group(1) != "PASS":
-            return "not proven", f"{sby.stem} {task}: {status.group(1) if status else 'no status'}"
+    names = tasks.group(1).split() if tasks else [None]
+    with concurrent.futures.ThreadPoolExecutor(len(names)) as pool:
+        outcomes = list(pool.map(lambda task: prove_task(sby, task, work, timeout), names))
+    for outcome in outcomes:
+        if outcome is not None:
+            return outcome
     return "proven", f"{sby.stem} passes"
+
+
+def prove_task(sby, task, work, timeout):
+    """One task of a proof: None when it passes, else (state, detail).
+
+    Each task names its own folder, which then holds its own status database. Without it the
+    tasks of one file share a database, and two tasks at once break it.
+    """
+    folder = sby.stem + (f"_{task}" if task else "")
+    command = ["sby", "-f", sby.name] + ([task] if task else []) + ["-d", folder]
+    log = work / f"{task}.log"
+    code, _ = top_tests.run_logged(command, str(log), timeout, cwd=str(work), env=dict(os.environ, TMPDIR="/tmp"))
+    if code is None:
+        return "time-out", f"{sby.stem} {task}"
+    if code == 127 and "cannot start" in log.read_text():
+        return "error", "sby not found"
+    status = re.search(r"DONE \((\w+), rc=\d+\)", log.read_text(errors="replace"))
+    if code != 0 or not status or status.group(1) != "PASS":
+        return "not proven", f"{sby.stem} {task}: {status.group(1) if status else 'no status'}"
+    return None
 
 
 # Runs
 
-def run_tests(units, copy, folder, args):
-    """Runs the units against the copy, stopping at the first failure: (state, detail)."""
+def run_tests(units, copy, folder, args, det_names=None, cache_dir=None, gate=None):
+    """Runs the units against the copy, stopping at the first failure: (state, detail).
+
+    The simulator keeps its builds of the copy in folder/sim_cache, so that a testbench is compiled
+    once for all its runs, and that folder is removed at the end. A caller that shares a cache
+    among parallel runs gives its own folder and a gate instead. det_names narrows the read
+    detector's cases.
+    """
+    if cache_dir is not None:
+        return run_units_on(units, copy, folder, args, cache_dir, det_names, gate)
+    cache_dir = folder / "sim_cache"
+    try:
+        return run_units_on(units, copy, folder, args, cache_dir, det_names, None)
+    finally:
+        shutil.rmtree(cache_dir, ignore_errors=True)
+
+
+def run_units_on(units, copy, folder, args, cache_dir, det_names, gate):
     timed_out = []
     for unit in units:
         if unit is DET_TOP:
-            for name in det_case_names():
-                ok, reason = run_det_case(name, copy, folder / "det_top", args)
+            for name in det_names or det_case_names():
+                ok, reason = run_det_case(name, copy, folder / "det_top", args, cache_dir, gate)
                 if ok:
                     continue
                 if reason == "time-out":
@@ -280,7 +307,8 @@ def run_tests(units, copy, folder, args):
             continue
         for seed in unit[4]:
             label, ok, reason = run_units.run_one(unit, seed, args.sim_template, args.filelist_opt,
-                                                  folder / "units", str(copy), args.timeout)
+                                                  folder / "units", str(copy), args.timeout,
+                                                  args.cache_opt, str(cache_dir), gate)
             if ok:
                 continue
             if reason == "time-out":
@@ -306,16 +334,33 @@ def run_mutant(row, args):
     except LineGone as gone:
         return "line gone", str(gone)
     if sby is not None:
-        return run_proof(sby, copy, folder, args.timeout)
+        return run_proof(sby, copy, folder, args.proof_timeout)
     ok, _ = lint_copy(copy, units, folder)
     if not ok:
         return "no build", f"log {(folder / 'lint.log').relative_to(ROOT)}"
     return run_tests(units, copy, folder, args)
 
 
-def run_baseline(unit_name, copy, args):
-    folder = BUILD / "baseline"
-    return run_tests(units_of([unit_name]), copy, folder, args)
+def run_baseline(unit_name, copy, args, gate, det_name=None):
+    """One test, or one read detector case, on the unchanged copy, with one build of each testbench."""
+    folder = BUILD / "baseline" / (det_name or unit_name)
+    return run_tests(units_of([unit_name]), copy, folder, args, [det_name] if det_name else None,
+                     BUILD / "baseline" / "sim_cache", gate)
+
+
+def timed(function, *args):
+    started = time.monotonic()
+    return function(*args), time.monotonic() - started
+
+
+def run_order(rows):
+    """Equivalence proofs and the rows that are expected to pass every run of their test go first,
+    then the read detector's top-level rows, so that the longest rows do not start last."""
+    def weight(row):
+        if proof_of(row["test"]) or row["waiver"]:
+            return 0
+        return 1 if DET_TOP[0] in row["test"] else 2
+    return sorted(rows, key=weight)
 
 
 def classify(row, state, detail, baseline):
@@ -341,11 +386,17 @@ def main():
     parser.add_argument("--filelist-opt", default="-f")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=TIMEOUT_S, help="wall-clock seconds per run")
+    parser.add_argument("--proof-timeout", type=int, default=PROOF_TIMEOUT_S,
+                        help="wall-clock seconds per task of an equivalence proof")
+    parser.add_argument("--cache-opt", help="the simulator's option for a folder of compiled builds")
+    parser.add_argument("--random-init",
+                        help="simulator options for a random start state, with {seed} and {module}, for the "
+                             "read detector's cases that ask for one")
     parser.add_argument("--build-only", action="store_true",
                         help="apply and build each mutant, run no test")
     parser.add_argument("--table", type=pathlib.Path, default=TABLE)
     parser.add_argument("ids", nargs="*")
-    args = parser.parse_args()
+    args = parser.parse_args(top_tests.join_option_values(sys.argv[1:], ("--filelist-opt", "--cache-opt", "--random-init")))
 
     rows = read_table(args.table)
     if not rows:
@@ -367,26 +418,40 @@ def main():
         return build_only(selected, args.jobs)
 
     # The baseline runs each test once on an unchanged copy, so that a test that fails on its own
-    # is never counted as a kill.
+    # is never counted as a kill. The read detector's cases run there one by one in parallel.
     baseline_copy = make_copy(None, BUILD / "baseline")
     unit_names = sorted({name for row in selected for name in row["test"]
                          if units_of([name]) is not None})
+    gate = top_tests.CompileGate()
+    ordered = run_order(selected)
+    proofs = [row for row in ordered if proof_of(row["test"])]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        baseline_futures = {name: pool.submit(run_baseline, name, baseline_copy, args)
-                            for name in unit_names}
-        futures = [pool.submit(run_mutant, row, args) for row in selected]
-        baseline = {name: future.result() for name, future in baseline_futures.items()}
+        # The proofs need no baseline and take longest, so they start first
+        futures = {row["id"]: pool.submit(timed, run_mutant, row, args) for row in proofs}
+        baseline_futures = {}
+        for name in unit_names:
+            if name == DET_TOP[0]:
+                baseline_futures[name] = [pool.submit(run_baseline, name, baseline_copy, args, gate, case)
+                                          for case in det_case_names()]
+            else:
+                baseline_futures[name] = [pool.submit(run_baseline, name, baseline_copy, args, gate)]
+        futures.update({row["id"]: pool.submit(timed, run_mutant, row, args) for row in ordered
+                        if row not in proofs})
+        baseline = {}
+        for name, parts in baseline_futures.items():
+            states = [part.result() for part in parts]
+            baseline[name] = next((state for state in states if state[0] != "pass"), ("pass", ""))
         for name, (state, detail) in baseline.items():
             if state != "pass":
                 print(f"BASELINE {name}: {state} {detail}")
 
         counts = {}
-        for row, future in zip(selected, futures):
-            state, detail = future.result()
+        for row in selected:
+            (state, detail), seconds = futures[row["id"]].result()
             verdict, reason = classify(row, state, detail, baseline)
             counts[verdict] = counts.get(verdict, 0) + 1
             print(f"{verdict} {row['id']} {row['file']}:{row['line']} "
-                  f"({' '.join(row['test'])}): {reason}", flush=True)
+                  f"({' '.join(row['test'])}, {seconds:.0f} s): {reason}", flush=True)
 
     killed = counts.get("KILLED", 0)
     equivalent = counts.get("EQUIVALENT", 0)
