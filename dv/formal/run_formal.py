@@ -77,8 +77,9 @@ def run_one(sby, task, build, timeout):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default=str(ROOT / "build" / "formal"), help="output folder")
-    parser.add_argument("--jobs", type=int, default=4, help="proofs run at once")
-    parser.add_argument("--timeout", type=int, default=240, help="seconds allowed per proof")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1, help="proofs run at once")
+    # The longest proof took up to 171 s with eight at once on a loaded machine
+    parser.add_argument("--timeout", type=int, default=900, help="seconds allowed per proof")
     parser.add_argument("only", nargs="*", help="run only proofs whose name contains one of these")
     args = parser.parse_args()
 
