@@ -23,7 +23,7 @@ sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files}
 
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang lint-format lint-verible test test-model test-units test-top test-top-verilator elab clean
+.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang lint-format lint-verible test test-model test-units test-top test-top-verilator test-det elab clean
 
 all: ci
 
@@ -72,20 +72,22 @@ lint-verible:
 	@verible-verilog-lint --waiver_files rtl/lint/verible.rules $(RTL_SOURCES)
 
 # Tests: model, unit testbenches, top level in both simulators
-test: test-model test-units test-top test-top-verilator
-	$(PYTHON) dv/det_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' \
-	  --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+SIM_OPTS = --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --cache-opt='$(SIM_CACHE_OPT)'
+
+test: test-model test-units test-top test-top-verilator test-det
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model dv/det_model
 
 test-units:
-	$(PYTHON) dv/run_units.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/run_units.py $(SIM_OPTS) --jobs $(JOBS)
 
 test-top:
-	$(PYTHON) dv/run_tests.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' \
-	  --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py $(SIM_OPTS) --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 	$(PYTHON) dv/tests/figures.py
+
+test-det:
+	$(PYTHON) dv/det_tests.py $(SIM_OPTS) --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
 # Bit errors of the design against the floating-point decoder at three points of the waterfall
 accuracy:
@@ -97,7 +99,7 @@ test-top-verilator:
 
 # Deliberate one-line faults on copies of the design, each against its named test
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py $(SIM_OPTS) --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
 # Line and branch coverage and the test plan's cover points, in Verilator
 coverage:
@@ -105,7 +107,7 @@ coverage:
 
 # Formal proofs at small sizes
 formal:
-	$(PYTHON) dv/formal/run_formal.py
+	$(PYTHON) dv/formal/run_formal.py --jobs $(JOBS)
 
 # Synthesis read of the whole design
 elab:
