@@ -60,13 +60,18 @@ def build_det_top(jobs):
 
 
 def build_list(engine_counts, units, jobs):
-    """(top, build, arguments) of every build, the largest first. Each build runs on every core."""
+    """(top, build, arguments) of every build, the longest first. Each build runs on every core.
+
+    The builds that hold the whole decoder (tb_top and the chained test) take about ten minutes
+    each, tb_det_top two and a unit testbench less than one.
+    """
     builds = []
     if engine_counts:
         builds.append(("tb_top", run_tests.build_verilator, (engine_counts, jobs)))
+    whole = [top for top, unit in units.items() if "rtl/tsr.f" in unit[2]]
+    builds += [(top, build_unit, (units[top], jobs)) for top in whole]
     builds.append((det_tests.TOP, build_det_top, (jobs,)))
-    for top, unit in sorted(units.items(), key=lambda item: -len(item[1][2])):
-        builds.append((top, build_unit, (unit, jobs)))
+    builds += [(top, build_unit, (unit, jobs)) for top, unit in units.items() if top not in whole]
     return builds
 
 
