@@ -22,5 +22,5 @@ detector layout                     make pnr lays out the detector's units and t
 detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (see "Formal proofs", section "Run times")
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
-CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. That takes far longer than the ten minutes aimed at (about 55 minutes on a machine shared with layout runs), mostly in the top-level cases, the mutants and coverage of both blocks
+CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. The last full CI took 3,950 s against the ten minutes aimed at. The targets now generate each case once and compile each simulator testbench once, which halved make test-units and make test-det with JOBS=3, and make coverage reuses the Verilator build of tb_top from make test-top-verilator. CI still stays far above ten minutes, mostly in the two Verilator builds that hold the whole decoder (tb_top, and the chained testbench of make coverage), which took 44 and 18 minutes on three cores of the loaded build machine. make formal and the whole of make mutants have not been timed this way. The times of each part are in the verification plan, section Continuous integration
 ==================================  ==============================================================
