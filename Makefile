@@ -148,9 +148,10 @@ pnr-tsr_cand_select: PNR_FLOW_ARGS := PNR_HOLD_BUFFER_PERCENT=100
 pnr-tsr_pattern_syn: PNR_FLOW_ARGS := HOLD_SLACK_MARGIN=40
 
 # The top is laid out with one engine, with room for the frame store's RAM macros, and its hold is
-# repaired to 40 ps because its routing took 11 ps of the 30 ps margin of the other blocks (see pnr/README.rst)
+# repaired to 40 ps because its routing took 11 ps of the 30 ps margin of the other blocks. Its final DRC
+# check takes smaller windows, because the engine alone peaked at 6 GB on windows of 71 um (see pnr/README.rst)
 pnr-tsr_top: PNR_PARAMS := ENGINES=1
-pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
+pnr-tsr_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40 FINAL_DRC_WINDOW=70
 
 # The read detector's units, a stage and its top, smallest first (see pnr/README.rst)
 PNR_DET_UNITS ?= tsr_det_input tsr_det_fifo tsr_det_ring tsr_det_apb_regs tsr_det_output tsr_det_seq \

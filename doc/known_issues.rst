@@ -14,6 +14,7 @@ held one-beat frame                 the top-level job tracker cannot see when th
 final DRC check                     make pnr now checks the final layout in windows, each on tiles of 16 um and again on tiles moved by half a tile, and counts a fault only where both find it, because OpenROAD's checker reports end-of-line, notch and corner faults wherever its own tile edge cuts a net (the same routed layout gave 38, 28 or 4 faults as its grid moved, and none in one tile). Faults that only one tiling reports are kept in a report of their own. Sixteen decoder blocks laid out with this check pass it with no fault. The read detector's units were laid out before it and are listed under detector layout
 final DRC check of the top          the windowed check bounds the memory of the one-engine top's check, but that layout had not finished when these figures were taken, so the top has no final DRC count or port slack on the released RTL
 release layout incomplete           the latest make pnr run passed sixteen of the decoder's seventeen blocks (every leaf unit, the frame store and the engine), each routed, free of router and final DRC faults, with setup and 20 ps hold met at WC and BC and proved equal to its RTL. The top with one engine had not finished
+final DRC check tiles               OpenROAD's rule check reports faults that are not in the layout where the load edge of one of its tiles cuts a net. make pnr counts a fault only if a second check on tiles moved by half a tile finds it too, and keeps the others in a report of their own (Layout, section Final DRC check). That a real fault is always found by both checks rests on how the check was seen to behave, on planted faults and on the dismissed faults of every block lying within 34 nm of a load edge, not on its source
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample

@@ -11,12 +11,9 @@ set grid [$block getGCellGrid]
 set window [expr { round($::env(FINAL_DRC_WINDOW) * $dbu) }]
 
 # The checker works in tiles of 7 GCells and loads the shapes up to 2 um beyond each tile. Where that
-# load edge cuts a net, say between a via and the wire that joins it to the next via, it reports
-# end-of-line, notch, corner and spacing faults that the layout does not have, while the tile that
-# holds the spot checks it in full. Every window is therefore checked on tiles of 16 um, and a fault
-# counts only if a second check on tiles moved by half a tile, whose load edges lie 4 um or more
-# from the first ones, finds it too. Larger tiles would leave no room for that, and the checker's
-# time grows much faster than the area of a tile.
+# load edge cuts a net it reports faults that the layout does not have, while the tile that holds the
+# spot checks it in full. So each window is checked on 16 um tiles, and a fault counts only if a second
+# check on tiles moved by half a tile finds it too. One tile per window would be far slower.
 set tile_step [expr { round(16.0 * $dbu / 7) }]
 set tile [expr { 7 * $tile_step }]
 
