@@ -6,15 +6,13 @@ Every failing test, missed target, feature not yet built and known weakness of t
 ==================================  ==============================================================
 item                                reason
 ==================================  ==============================================================
-four-engine top layout              make pnr lays out the top at the reduced size of one engine only. The four-engine top has never been laid out, and the one-engine top has no complete layout on the current constraints (see the release layout row)
+four-engine top layout              make pnr lays out the top at the reduced size of one engine only, so the four-engine top has never been laid out
 gate-level checks                   make gatesim runs the reset test and five top-level cases on the netlist, but the gate build leaves out the bound checkers and the testbench's probes of RTL internals. An abort is checked there only against the job and state that its case names, and cases with events timed on internal counts cannot run there
 aborted decode HI_USED              for a job aborted while decoding, the top-level scoreboard checks HI_USED only against the model's upper bound, because the count depends on when the abort met the dispatch. The scheduler unit testbench checks it exactly
-paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths
+paths through from ports            s_apb_pslverr follows psel, penable and pwrite through logic, and rst_n gates four outputs as the interface requires. An integrator must budget these paths. They are the tightest port paths of the one-engine top's layout, because a path from port to port pays the spread of the clock tree (215 ps at WC) both for setup and for hold. s_apb_pslverr keeps 28.5 ps of setup at WC and 51.4 ps of hold at BC, and the paths from rst_n 37.8 ps of setup (to s_axis_tready) and 54.5 ps of hold (to s_apb_pready)
 held one-beat frame                 the top-level job tracker cannot see when the input takes a held tuser beat that also carries tlast, so no top-level case sends one. The input checker, the formal proof of the input and the store unit testbench cover it
-final DRC check                     make pnr now checks the final layout in windows, each on tiles of 16 um and again on tiles moved by half a tile, and counts a fault only where both find it, because OpenROAD's checker reports end-of-line, notch and corner faults wherever its own tile edge cuts a net (the same routed layout gave 38, 28 or 4 faults as its grid moved, and none in one tile). Faults that only one tiling reports are kept in a report of their own. Sixteen decoder blocks laid out with this check pass it with no fault. The read detector's units were laid out before it and are listed under detector layout
-final DRC check of the top          the windowed check bounds the memory of the one-engine top's check, but that layout had not finished when these figures were taken, so the top has no final DRC count or port slack on the released RTL
-release layout incomplete           the latest make pnr run passed sixteen of the decoder's seventeen blocks (every leaf unit, the frame store and the engine), each routed, free of router and final DRC faults, with setup and 20 ps hold met at WC and BC and proved equal to its RTL. The top with one engine had not finished
 final DRC check tiles               OpenROAD's rule check reports faults that are not in the layout where the load edge of one of its tiles cuts a net. make pnr counts a fault only if a second check on tiles moved by half a tile finds it too, and keeps the others in a report of their own (Layout, section Final DRC check). That a real fault is always found by both checks rests on how the check was seen to behave, on planted faults and on the dismissed faults of every block lying within 34 nm of a load edge, not on its source
+final DRC check memory              the final DRC check of the one-engine top peaked at 8,850 MB in windows of 64 um, above the engine's 5,978 MB in windows of 71 um, so its windows bound its memory less than expected. It took 91 of the top's 130 minutes in make pnr on a loaded 8-core machine
 two mutants waived                  two rows of the mutant table are equivalent at the ports and carry a waiver with its reason
 two detector mutants waived         two of the read detector's mutant rows (M50 and M52) are equivalent at the ports and carry a waiver with its reason, which leaves the detector share no waiver
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
