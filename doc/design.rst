@@ -476,7 +476,7 @@ The checkers are SystemVerilog modules bound into the design units with bind sta
 Notes for layout
 ----------------
 
-A synthesis of the full four-engine design at the slow corner (make synth) gives 556,268 cells, 87,771 of them registers, and meets 480 MHz with 20 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr lays out each unit, the frame store, the engine and the top with one engine, but not the four-engine top. The latest path of the synthesis runs from rst_n straight through to s_apb_pready, because the interface makes a reset gate s_apb_pready, s_axis_tready, m_axis_tvalid and irq in the same cycle. An integrator must budget it as a port-to-port path. Inside the block, the path that deserves attention on the chip is the fan-out of the sweep's valid and degree registers of each engine to the Chien and Forney registers of all 16 lanes. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
+A synthesis of the full four-engine design at the slow corner (make synth) gives 556,268 cells, 87,771 of them registers, and meets 480 MHz with 20 ps to spare by the synthesis estimate of the layout. The synthesis trades spare time for area, which keeps the reported slack near zero. make pnr lays out each unit, the frame store, the engine and the top with one engine, but not the four-engine top. The latest path of the synthesis runs from rst_n straight through to s_apb_pready, because the interface makes a reset gate s_apb_pready, s_axis_tready, m_axis_tvalid and irq in the same cycle. In the layout of the top with one engine, the tightest port path is instead s_apb_psel, s_apb_penable or s_apb_pwrite through the decode to s_apb_pslverr, with 28.5 ps of setup at the slow corner, and the reset paths keep 37.8 ps or more (Layout, section Results). An integrator must budget all of them as port-to-port paths. Inside the block, the path that deserves attention on the chip is the fan-out of the sweep's valid and degree registers of each engine to the Chien and Forney registers of all 16 lanes. The sweep's read symbol counts down from n - 1 in a register of its own, so the word-buffer read select comes straight from flops.
 
 No input port reaches a RAM pin, and s_axis_tready and m_axis_tvalid come from registers. m_axis_tready only enables the output's register slice and one flop.
 
