@@ -56,23 +56,34 @@ PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
 
 PNR_EQ = cd $(2)/eq && eqcheck --config job.yaml
 
+# Steps that pnr-BLOCK runs. Without synth the block's work folder is kept, so that
+# PNR_STEPS="drc eq" checks an existing layout again
+PNR_STEPS ?= synth layout drc eq_ref eq
+pnr_runs = $(filter $(1),$(PNR_STEPS))
+
 # One step: its log, then its exit code and seconds in status/
 pnr_step = begin=$$(date +%s); { $(3); } > $(2)/$(1).log 2>&1; echo "$$? $$(( $$(date +%s) - begin ))" > $(2)/status/$(1)
 pnr_passed = test "$$(cut -d' ' -f1 $(2)/status/$(1) 2>/dev/null)" = 0
 
 # A later step runs only where the one before it passed; the verdict line reads whatever is there
 pnr-%:
-	@rm -rf $(call pnr_work,$*); mkdir -p $(call pnr_work,$*)/eq/in $(call pnr_work,$*)/status
-	@$(call pnr_step,synth,$(call pnr_work,$*),$(call PNR_SYNTH,$*,$(call pnr_work,$*)))
-	@if $(call pnr_passed,synth,$(call pnr_work,$*)); then \
-	  $(call pnr_step,layout,$(call pnr_work,$*),$(call PNR_LAYOUT,$*,$(call pnr_work,$*))); fi
-	@if $(call pnr_passed,layout,$(call pnr_work,$*)); then \
-	  $(call pnr_step,drc,$(call pnr_work,$*),$(call PNR_DRC,$*,$(call pnr_work,$*))); fi
-	@$(call pnr_step,eq_ref,$(call pnr_work,$*),$(call PNR_EQ_REF,$*,$(call pnr_work,$*)))
-	@if $(call pnr_passed,layout,$(call pnr_work,$*)) && $(call pnr_passed,eq_ref,$(call pnr_work,$*)); then \
-	  $(call pnr_step,eq,$(call pnr_work,$*),$(call PNR_EQ_JOB,$*,$(call pnr_work,$*)) && $(call PNR_EQ,$*,$(call pnr_work,$*))); fi
+	@$(if $(call pnr_runs,synth),rm -rf $(call pnr_work,$*);) mkdir -p $(call pnr_work,$*)/eq/in $(call pnr_work,$*)/status
+	@cd $(call pnr_work,$*)/status && rm -f $(PNR_STEPS)
+	@$(if $(call pnr_runs,synth),$(call pnr_step,synth,$(call pnr_work,$*),$(call PNR_SYNTH,$*,$(call pnr_work,$*))),:)
+	@$(if $(call pnr_runs,layout),if $(call pnr_passed,synth,$(call pnr_work,$*)); then \
+	  $(call pnr_step,layout,$(call pnr_work,$*),$(call PNR_LAYOUT,$*,$(call pnr_work,$*))); fi,:)
+	@$(if $(call pnr_runs,drc),if $(call pnr_passed,layout,$(call pnr_work,$*)); then \
+	  $(call pnr_step,drc,$(call pnr_work,$*),$(call PNR_DRC,$*,$(call pnr_work,$*))); fi,:)
+	@$(if $(call pnr_runs,eq_ref),$(call pnr_step,eq_ref,$(call pnr_work,$*),$(call PNR_EQ_REF,$*,$(call pnr_work,$*))),:)
+	@$(if $(call pnr_runs,eq),if $(call pnr_passed,layout,$(call pnr_work,$*)) && $(call pnr_passed,eq_ref,$(call pnr_work,$*)); then \
+	  $(call pnr_step,eq,$(call pnr_work,$*),$(call PNR_EQ_JOB,$*,$(call pnr_work,$*)) && $(call PNR_EQ,$*,$(call pnr_work,$*))); fi,:)
 	@$(PYTHON) tools/pnr_result.py $* $(call pnr_work,$*) $(call pnr_results,$*) $(call pnr_work,$*)/reports/asap7/$*/base $(PNR_HOLD_REQUIRED) \
 	  > $(call pnr_work,$*)/result.txt; cat $(call pnr_work,$*)/result.txt
+
+# The final DRC check and the equivalence proof again on a block's existing layout, then its verdict
+pnr-check-%:
+	@test -f $(call pnr_work,$*)/status/layout || { echo "pnr-check-$*: $* has no layout to check"; exit 1; }
+	@$(MAKE) --no-print-directory pnr-$* PNR_STEPS="drc eq_ref eq"
 
 comma := ,
 space := $(empty) $(empty)
