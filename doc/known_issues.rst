@@ -22,7 +22,7 @@ detector stall checks               the stall monitor accepts every idle output 
 detector ring proof bounded         the formal proof of the detector's ring slots runs 21 cycles from reset on a reduced configuration (four z slots and four in each LLR ring, pages of up to 32 rows). A stage started without a free LLR slot was not caught within that bound, and unit-internal bank freedom (the equalizer's two rows in one bank) is checked only in simulation
 detector stage DRC check            the final DRC check of tsr_det_stage has no count, so make pnr fails the block. The windowed check was killed by the kernel for lack of memory at 7.8 GB, in the third of its nine windows, while other jobs filled the 24 GB build machine, and a run of the earlier form had been stopped at 5.3 GB. The two windows that it finished have no fault, the one-stage top (stage 1 with its four row detectors) passes the check, and tsr_det_stage passes every other check
 detector top at one stage           make pnr lays out the read detector's top with one stage (200,580 cells, 38 macros) instead of three (570,701 cells, 58 macros), because the full top is past the time and memory that the flow has on the build machine. Stages 2 and 3 are laid out only as tsr_det_stage, and the full top's floorplan, clock tree, port slack and final DRC check have not been measured
-detector one-stage top proof        the equivalence proof of the routed one-stage top has given no answer, so make pnr fails the top. Its first run ran out of its 30 minutes and the second was stopped after 21 of its 60. A third run waited for free memory on the shared build machine and did not start. Each block in the layout README's detector table is proved on its own routed netlist, but the logic between the units and the configurations that only the top uses (stage 1, the z and LLR rings and the sequencer with one stage) have no proof after layout
+detector one-stage top proof        the equivalence proof of the routed one-stage top has given no answer, so make pnr fails the top. Its first run ran out of its 30 minutes and the second was stopped after 21 of its 60. The third, with two threads, ended after 42 minutes with neither a proof nor a difference, with s_apb_prdata open and 1,562 registers without a partner, and suggests naming the reset (rst_n low) in the proof. Each block in the layout README's detector table is proved on its own routed netlist, but the logic between the units and the configurations that only the top uses (stage 1, the z and LLR rings and the sequencer with one stage) have no proof after layout
 detector paths through from ports   in the detector, rst_n reaches s_axis_tready, irq, m_axis_tvalid and s_apb_pready through logic, and psel, penable and pwrite reach s_apb_pslverr. Such a path pays the spread of the clock tree's arrivals (221 ps in the one-stage top), and rst_n to s_axis_tready is the one-stage top's worst setup path, with 48.9 ps at WC. The full top's tree is larger, and an integrator must budget these paths
 detector gate-level checks          make gatesim runs the detector's reset test and one page (det_h63) on the synthesized netlist of the full detector, checked at the ports only. The stage LLR monitors, the stall monitor, the RAM probes and the bound checkers look inside the RTL and are left out, and no case with a block reset, a stream error or a full status FIFO runs on the netlist. No routed netlist of the detector is simulated
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
