@@ -2,6 +2,9 @@
 PNR_CORES ?= 2
 PNR_EQ_WALL ?= 1800
 
+# Reset input held low at the start of the equivalence proof (empty: any power-up state)
+PNR_EQ_RESET ?=
+
 # Parameters of the block's top module (NAME=VALUE), for synthesis and the reference alike
 PNR_PARAMS ?=
 
@@ -52,6 +55,7 @@ PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
     "hints: ['in/stages']" \
     "threads: $(PNR_CORES)" \
     "budget_wall_s: $(PNR_EQ_WALL)" \
+    $(if $(PNR_EQ_RESET),"reset: {$(PNR_EQ_RESET): 0}") \
     "report_json: report.json" > $(2)/eq/job.yaml
 
 PNR_EQ = cd $(2)/eq && eqcheck --config job.yaml
