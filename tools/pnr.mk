@@ -55,7 +55,7 @@ PNR_EQ_JOB = cp $(call pnr_results,$(1))/6_final.v $(2)/eq/in/net.v && \
     "hints: ['in/stages']" \
     "threads: $(PNR_CORES)" \
     "budget_wall_s: $(PNR_EQ_WALL)" \
-    $(if $(PNR_EQ_RESET),"reset: {$(PNR_EQ_RESET): 0}") \
+    $(if $(PNR_EQ_RESET),"reset: {$(PNR_EQ_RESET): 0}" "reset_cycles: 2") \
     "report_json: report.json" > $(2)/eq/job.yaml
 
 PNR_EQ = cd $(2)/eq && eqcheck --config job.yaml
