@@ -25,5 +25,5 @@ detector paths through from ports   in the detector, rst_n reaches s_axis_tready
 detector gate-level checks          make gatesim runs the detector's reset test and one page (det_h63) on the synthesized netlist of the full detector, checked at the ports only. The stage LLR monitors, the stall monitor, the RAM probes and the bound checkers look inside the RTL and are left out, and no case with a block reset, a stream error or a full status FIFO runs on the netlist. No routed netlist of the detector is simulated
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
-CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. The last full CI took 3,950 s against the ten minutes aimed at. The targets now generate each case once and compile each simulator testbench once, which halved make test-units and make test-det with JOBS=3, and make coverage reuses the Verilator build of tb_top from make test-top-verilator. CI still stays far above ten minutes, mostly in the two Verilator builds that hold the whole decoder (tb_top, and the chained testbench of make coverage), which took 44 and 18 minutes on three cores of the loaded build machine. make formal and the whole of make mutants have not been timed this way. The times of each part are in the verification plan, section Continuous integration
+CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. It generates each case once, compiles each simulator testbench once and reuses one Verilator build of tb_top for the smoke set and for coverage. A run of .ci/run on a clean clone of the released tree took 1,664 s in make ci against the ten minutes aimed at, mostly in the two Verilator builds that hold the whole decoder (tb_top and the chained testbench). The times of each target are in the verification plan, section Continuous integration
 ==================================  ==============================================================
