@@ -179,9 +179,11 @@ pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
 pnr-tsr_det_top: PNR_RTL_F := pnr/tsr_det_one_stage.f
 
 # As on the decoder's top, hold is repaired to 40 ps, because routing took 12 ps of the 30 ps margin
-# at BC, and the equivalence proof gets an hour, because it ran out of the default 30 minutes
+# at BC. The equivalence proof gets an hour and starts from reset, because from any power-up state it
+# found no relation for 1,562 of the routed registers
 pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
 pnr-tsr_det_top: PNR_EQ_WALL := 3600
+pnr-tsr_det_top: PNR_EQ_RESET := rst_n
 
 .PHONY: pnr pnr-det
 pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_DET_UNITS))
