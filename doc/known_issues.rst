@@ -19,7 +19,7 @@ detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_
 detector stall checks               the interface gives no bound on how soon the output sends a stripe once the last stage has written it, or a page's last beat once the input has closed the page. The stall monitor takes these bounds from the architecture and the latency seen in the cases (W + 16 cycles after the stripe's wr_done, W + 8 after the beat that opened the stripe before, two cycles after the close), so a slower design that still met the interface would fail them. After the last stripe of a page that stays open (tlast late or lost) the monitor requires s_axis_tready high until the page closes, as the interface states. Between two beats inside a stripe with m_axis_tready low in any cycle between them the output's rate is not checked
 detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (see "Formal proofs", section "Run times")
 detector top at one stage           make pnr lays out the read detector's top with one stage (200,580 cells, 38 macros) instead of three (570,701 cells, 58 macros), because the full top is past the time and memory that the flow has on the build machine. Stages 2 and 3 are laid out only as tsr_det_stage, and the full top's floorplan, clock tree, port slack and final DRC check have not been measured
-detector one-stage top proof        the equivalence proof of the routed one-stage top has given no answer, so make pnr fails the top. Its first run ran out of its 30 minutes and the second was stopped after 21 of its 60. The third, with two threads, ended after 42 minutes with neither a proof nor a difference, with s_apb_prdata open and 1,562 registers without a partner, and suggests naming the reset (rst_n low) in the proof. Each block in the layout README's detector table is proved on its own routed netlist, but the logic between the units and the configurations that only the top uses (stage 1, the z and LLR rings and the sequencer with one stage) have no proof after layout
+detector one-stage top proof        the equivalence proof of the routed one-stage top has given no answer in four runs, so make pnr fails the top. The third ended after 42 minutes with neither a proof nor a difference, with s_apb_prdata open and 1,562 registers without a partner, and the fourth, started from reset as the proof suggested, ran out of its hour the same way. Each block in the layout README's detector table is proved on its own routed netlist, but the logic between the units and the configurations that only the top uses (stage 1, the z and LLR rings and the sequencer with one stage) have no proof after layout
 detector paths through from ports   in the detector, rst_n reaches s_axis_tready, irq, m_axis_tvalid and s_apb_pready through logic, and psel, penable and pwrite reach s_apb_pslverr. Such a path pays the spread of the clock tree's arrivals (221 ps in the one-stage top), and rst_n to s_axis_tready is the one-stage top's worst setup path, with 48.9 ps at WC. The full top's tree is larger, and an integrator must budget these paths
 detector gate-level checks          make gatesim runs the detector's reset test and one page (det_h63) on the synthesized netlist of the full detector, checked at the ports only. The stage LLR monitors, the stall monitor, the RAM probes and the bound checkers look inside the RTL and are left out, and no case with a block reset, a stream error or a full status FIFO runs on the netlist. No routed netlist of the detector is simulated
 detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
