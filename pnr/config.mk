@@ -12,8 +12,8 @@ export PLATFORM = asap7
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(abspath $(PNR_CONFIG_DIR)../syn/tsr.sdc)
 
-# RAM macros of the frame store and of the detector's rings, in the platform's views
-PNR_MACROS = fakeram7_256x32 fakeram_512x8 fakeregfile_128x64 fakeram7_128x64
+# RAM macros of the frame store, the detector's rings and the retry engine's buffers, in the platform's views
+PNR_MACROS = fakeram7_256x32 fakeram_512x8 fakeregfile_128x64 fakeram7_128x64 fakeram7_2048x39
 export ADDITIONAL_LEFS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS += $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 

@@ -152,6 +152,29 @@ module tsr_ram_1rw #(
       );
 
       assign rd_data[39:32] = high_rd_data[7:0];
+    end else if (DEPTH == 2048 && WIDTH == 108) begin : g_ram2048x39
+      // Three macros side by side with 36 bits in each; their top three bits are written 0
+      localparam PARTS = 3;
+      localparam PART_W = 36;
+
+      wire [PARTS*39-1:0] part_rd_data;
+
+      genvar p;
+      for (p = 0; p < PARTS; p = p + 1) begin : g_part
+        wire [38:0] part_wd = {3'd0, wr_data[p*PART_W+:PART_W]};
+        wire [ 2:0] unused_part_rd_data = part_rd_data[p*39+PART_W+:3];
+
+        fakeram7_2048x39 u_macro (
+            .clk(clk),
+            .ce_in(ce),
+            .we_in(we),
+            .addr_in(addr),
+            .wd_in(part_wd),
+            .rd_out(part_rd_data[p*39+:39])
+        );
+
+        assign rd_data[p*PART_W+:PART_W] = part_rd_data[p*39+:PART_W];
+      end
     end else begin : g_unsupported
       // No macro fits this shape. The missing module stops elaboration here.
       tsr_ram_1rw_shape_has_no_macro u_error ();
