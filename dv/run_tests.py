@@ -78,8 +78,8 @@ def load_cases(names, smoke):
     folder = os.path.join(ROOT, CASES)
     cases = {}
     for file_name in sorted(os.listdir(folder)):
-        # The read detector's cases (det_*) run under det_tests.py.
-        if file_name.endswith(".json") and not file_name.startswith("det_"):
+        # The read detector's cases (det_*) run under det_tests.py, the retry engine's (retry_*) under retry_tests.py.
+        if file_name.endswith(".json") and not file_name.startswith(("det_", "retry_")):
             with open(os.path.join(folder, file_name)) as handle:
                 cases[file_name[:-5]] = json.load(handle)
     if names:
@@ -180,7 +180,7 @@ def code_digest(script):
     paths = [os.path.join(ROOT, script)]
     if os.path.normpath(folder) != "dv":
         paths = sorted(glob.glob(os.path.join(ROOT, folder, "*.py")))
-    for folder in ("model", "det_model"):
+    for folder in ("model", "det_model", "retry_model"):
         paths += sorted(glob.glob(os.path.join(ROOT, "dv", folder, "*.py")))
     for path in paths:
         with open(path, "rb") as handle:
