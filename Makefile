@@ -16,14 +16,17 @@ SDC := syn/tsr.sdc
 TOP := tsr_top
 DET_RTL_F := rtl/tsr_det.f
 DET_TOP := tsr_det_top
+RETRY_RTL_F := rtl/tsr_retry.f
+RETRY_TOP := tsr_retry_top
 SHIPPED_ENGINES := 4 1
+SHIPPED_SLOTS := 2 1
 
 # fill the simulator template: files, top, seed, extra arguments
 sim = $(subst {args},$(4),$(subst {seed},$(3),$(subst {top},$(2),$(subst {files},$(foreach f,$(1),$(SIM_FILELIST_OPT) $(f)),$(SIM_TEMPLATE)))))
 
 SYNTH_DIR := $(BUILD)/synth
 
-.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang lint-format lint-verible test test-model test-units test-top test-top-verilator test-det elab clean
+.PHONY: coverage formal accuracy mutants synth all ci lint lint-verilator lint-slang lint-format lint-verible test test-model test-units test-top test-top-verilator test-det test-retry elab clean
 
 all: ci
 
@@ -52,6 +55,11 @@ lint-verilator:
 	done
 	@echo "verilator lint, $(DET_TOP)"
 	@verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(DET_RTL_F) -f $(MACRO_F) --top-module $(DET_TOP)
+	@for slots in $(SHIPPED_SLOTS); do \
+	  echo "verilator lint, $(RETRY_TOP) SLOTS=$$slots"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f $(RETRY_RTL_F) -f $(MACRO_F) \
+	    --top-module $(RETRY_TOP) -GSLOTS=$$slots || exit 1; \
+	done
 
 lint-slang:
 	@for engines in $(SHIPPED_ENGINES); do \
@@ -60,6 +68,10 @@ lint-slang:
 	done
 	@echo "slang lint, $(DET_TOP)"
 	@slang -q -f $(DET_RTL_F) -f $(MACRO_F) --top $(DET_TOP)
+	@for slots in $(SHIPPED_SLOTS); do \
+	  echo "slang lint, $(RETRY_TOP) SLOTS=$$slots"; \
+	  slang -q -f $(RETRY_RTL_F) -f $(MACRO_F) --top $(RETRY_TOP) -G SLOTS=$$slots || exit 1; \
+	done
 
 lint-format:
 	@echo "verible format check, $(words $(RTL_SOURCES)) files"
@@ -74,10 +86,10 @@ lint-verible:
 # Tests: model, unit testbenches, top level in both simulators
 SIM_OPTS = --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --cache-opt='$(SIM_CACHE_OPT)'
 
-test: test-model test-units test-top test-top-verilator test-det
+test: test-model test-units test-top test-top-verilator test-det test-retry
 
 test-model:
-	$(PYTHON) -m pytest -q dv/model dv/det_model
+	$(PYTHON) -m pytest -q dv/model dv/det_model dv/retry_model
 
 test-units:
 	$(PYTHON) dv/run_units.py $(SIM_OPTS) --jobs $(JOBS)
@@ -89,10 +101,14 @@ test-top:
 test-det:
 	$(PYTHON) dv/det_tests.py $(SIM_OPTS) --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
+test-retry:
+	$(PYTHON) dv/retry_tests.py $(SIM_OPTS) --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
+
 # Bit errors of the design against the floating-point decoder at three points of the waterfall
 accuracy:
 	$(PYTHON) dv/tests/accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 	$(PYTHON) dv/tests/det_accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/tests/retry_accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 
 test-top-verilator:
 	$(PYTHON) dv/run_tests.py --verilator --smoke --jobs $(JOBS)
@@ -116,6 +132,8 @@ elab:
 	@tail -n 3 $(BUILD)/elab/elab.log
 	$(call ELAB_CMD,$(DET_TOP),$(MACRO_MODELS),$(DET_RTL_F)) > $(BUILD)/elab/det_elab.log 2>&1 || { cat $(BUILD)/elab/det_elab.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab/det_elab.log
+	$(call ELAB_CMD,$(RETRY_TOP),$(MACRO_MODELS),$(RETRY_RTL_F)) > $(BUILD)/elab/retry_elab.log 2>&1 || { cat $(BUILD)/elab/retry_elab.log; exit 1; }
+	@tail -n 3 $(BUILD)/elab/retry_elab.log
 
 # Synthesis of the decoder and the read detector at 480 MHz, slow corner
 synth:

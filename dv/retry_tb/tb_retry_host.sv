@@ -1,0 +1,428 @@
+// Host: runs script.txt line by line, with the APB master, the streams' modes and the resets
+module tb_retry_host #(
+    parameter int SLOTS = 2
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               start,
+    input  int unsigned        seed,
+    output logic               block_rst_n = 1'b1,
+    output logic        [11:0] paddr,
+    output logic               psel,
+    output logic               penable,
+    output logic               pwrite,
+    output logic        [31:0] pwdata,
+    output logic        [ 3:0] pstrb,
+    output logic        [ 2:0] pprot,
+    input  logic               pready,
+    input  logic        [31:0] prdata,
+    input  logic               pslverr,
+    input  logic               irq
+);
+  import tb_pkg::*;
+  import tb_retry_pkg::*;
+
+  localparam logic [11:0] AddrJobCtrl = 12'h008;
+  localparam logic [11:0] AddrJobScale = 12'h00C;
+  localparam logic [11:0] AddrJobCells = 12'h010;
+  localparam logic [11:0] AddrSubmit = 12'h014;
+  localparam logic [11:0] AddrStatus = 12'h018;
+  localparam logic [11:0] AddrFlips = 12'h01C;
+  localparam logic [11:0] AddrMag = 12'h020;
+  localparam logic [11:0] AddrIrqStatus = 12'h028;
+  localparam logic [11:0] AddrIrqEnable = 12'h02C;
+  localparam logic [11:0] AddrAbort = 12'h030;
+  localparam logic [11:0] AddrForgive = 12'h034;
+  localparam int StatusValidBit = 31;
+  localparam int LatencyBudget = 6;
+  localparam int PageOverheadBudget = 16;
+
+  typedef struct {
+    string words[$];
+    int    line;
+  } command_t;
+
+  command_t script[$];
+  int current_line = 0;
+  int unsigned handed = 0;
+  int unsigned statuses_read = 0;
+  longint unsigned reads_seen = 0;
+  longint unsigned writes_seen = 0;
+  logic [3:0] irq_enable = 4'h0;
+  tb_rng rng;
+
+  tb_apb_master #(.NAME("host")) u_apb (.*);
+
+  task automatic load(input string dir);
+    int fd;
+    string text;
+    command_t command;
+    int line = 0;
+
+    fd = $fopen({dir, "/script.txt"}, "r");
+    if (fd == 0) begin
+      fail({"cannot open ", dir, "/script.txt"});
+      return;
+    end
+    while ($fgets(
+        text, fd
+    ) > 0) begin
+      line++;
+      split_words(text, command.words);
+      if (command.words.size() == 0 || command.words[0][0] == "#") continue;
+      command.line = line;
+      script.push_back(command);
+    end
+    $fclose(fd);
+    if (script.size() == 0) fail("script.txt holds no command");
+    else if (script[0].words[0] != "slots") fail("script.txt does not begin with a slots line");
+  endtask
+
+  function automatic void script_error(string text);
+    fail($sformatf("script.txt line %0d: %s", current_line, text));
+  endfunction
+
+  // Arguments: decimal counts and hex fields, as each command's columns say
+  function automatic bit arguments(command_t command, string kinds,
+                                   output longint unsigned values[$]);
+    values.delete();
+    if (command.words.size() != kinds.len() + 1) begin
+      script_error(
+          $sformatf(
+          "%s takes %0d arguments, has %0d", command.words[0], kinds.len(), command.words.size() - 1
+          ));
+      return 1'b0;
+    end
+    for (int i = 0; i < kinds.len(); i++) begin
+      if (kinds[i] == "h" ? !is_hex(command.words[i+1]) : !is_decimal(command.words[i+1])) begin
+        script_error($sformatf("%s: bad argument %s", command.words[0], command.words[i+1]));
+        return 1'b0;
+      end
+      values.push_back(kinds[i] == "h" ? hex_value(command.words[i+1]) : command.words[i+1].atoi());
+    end
+    return 1'b1;
+  endfunction
+
+  // Register access with its pslverr checked
+  task automatic write_register(input logic [11:0] addr, input logic [31:0] data,
+                                input logic error = 1'b0);
+    logic slverr;
+    u_apb.write(addr, data, 4'hf, slverr);
+    if (slverr !== error)
+      script_error($sformatf(
+                   "write of %08h to %03h gave pslverr %b, expected %b", data, addr, slverr, error
+                   ));
+    if ({addr[11:2], 2'b00} == AddrIrqEnable && slverr === 1'b0) irq_enable = data[3:0];
+  endtask
+
+  // A read of IRQ_ST also checks irq, which follows IRQ_ST and IRQ_EN in the same cycle
+  task automatic read_register(input logic [11:0] addr, output logic [31:0] data,
+                               input logic error = 1'b0);
+    logic slverr;
+    logic irq_seen;
+    int unsigned waits;
+
+    u_apb.setup(1'b0, addr, u_apb.fill(), 4'h0);
+    u_apb.access(data, slverr, waits);
+    irq_seen = irq;
+    u_apb.finish();
+    if (slverr !== error)
+      script_error($sformatf("read of %03h gave pslverr %b, expected %b", addr, slverr, error));
+    if ({addr[11:2], 2'b00} == AddrIrqStatus && slverr === 1'b0 && irq_seen !== |(data[3:0] & irq_enable))
+      script_error($sformatf("irq %b with IRQ_ST %h and IRQ_EN %h", irq_seen, data[3:0], irq_enable
+                   ));
+  endtask
+
+  task automatic submit(input longint unsigned values[$]);
+    logic [31:0] control;
+    logic [31:0] scale;
+
+    if (values[0] > 3 || values[1] > 3 || values[2] > 63 || values[3] > 255 || values[4] > 32767 ||
+        values[5] > 1 || values[6] > 255 || values[7] > 1) begin
+      script_error("submit: a field does not fit its register");
+      return;
+    end
+    control = 32'(values[0]) | (32'(values[1]) << 4) | (32'(values[5]) << 8);
+    scale   = 32'(values[2]) | (32'(values[3]) << 8);
+    write_register(AddrJobCtrl, control);
+    write_register(AddrJobScale, scale);
+    write_register(AddrJobCells, 32'(values[4]));
+    write_register(AddrSubmit, 32'(values[6]), values[7][0]);
+  endtask
+
+  // Poll STATUS until it shows a word, then the statistics that its pop latched
+  task automatic check_status(input longint unsigned values[$]);
+    logic [31:0] word;
+    logic [31:0] flips;
+    logic [31:0] magnitude;
+
+    forever begin
+      read_register(AddrStatus, word);
+      if (word[StatusValidBit] === 1'b1) break;
+      if (word !== 32'h0) script_error($sformatf("STATUS without VALID reads %08h, not 0", word));
+      repeat (rng.range(1, 24)) @(posedge clk);
+    end
+    statuses_read++;
+    if (word !== 32'(values[0]))
+      script_error($sformatf(
+                   "status %0d: seen %08h, expected %08h", statuses_read - 1, word, 32'(values[0])
+                   ));
+    read_register(AddrFlips, flips);
+    read_register(AddrMag, magnitude);
+    if (flips !== 32'(values[1]) || magnitude !== 32'(values[2]))
+      script_error($sformatf(
+                   "status %0d (%08h): FLIPS %0d and MAG %0d, expected %0d and %0d",
+                   statuses_read - 1,
+                   word,
+                   flips,
+                   magnitude,
+                   values[1],
+                   values[2]
+                   ));
+  endtask
+
+  // rst_n low for the given cycles; the source and the sink see it on their own
+  task automatic block_reset(input int unsigned cycles);
+    @(posedge clk);
+    block_rst_n <= 1'b0;
+    irq_enable = 4'h0;
+    mode_change_cycle = tb_pkg::cycle;
+    note($sformatf("reset for %0d cycles", cycles));
+    repeat (cycles) @(posedge clk);
+    block_rst_n <= 1'b1;
+    @(posedge clk);
+    mode_change_cycle = tb_pkg::cycle;
+  endtask
+
+  // Counts of the RAM probes, read after the falling edge at which the monitor judges the cycle
+  task automatic settle();
+    @(negedge clk);
+    #2;
+  endtask
+
+  task automatic idle_check(input int unsigned cycles);
+    longint unsigned start_count;
+    longint unsigned count;
+
+    if (macro_scope.size() == 0) begin
+      script_error("idle_check: no fakeram7_2048x39 macro to watch");
+      return;
+    end
+    settle();
+    start_count = chip_enables;
+    repeat (cycles) @(negedge clk);
+    #2;
+    count = chip_enables - start_count;
+    $display("idle: %0d chip enables in %0d cycles", count, cycles);
+    if (count != 0) script_error($sformatf("%0d chip enables in %0d idle cycles", count, cycles));
+  endtask
+
+  task automatic access_check(input longint unsigned reads, input longint unsigned writes);
+    longint unsigned new_reads;
+    longint unsigned new_writes;
+
+    if (macro_scope.size() == 0) begin
+      script_error("access_check: no fakeram7_2048x39 macro to watch");
+      return;
+    end
+    settle();
+    new_reads   = buffer_reads - reads_seen;
+    new_writes  = buffer_writes - writes_seen;
+    reads_seen  = buffer_reads;
+    writes_seen = buffer_writes;
+    $display("accesses: %0d reads, %0d writes", new_reads, new_writes);
+    if (new_reads != reads || new_writes != writes)
+      script_error($sformatf(
+                   "%0d buffer reads and %0d writes, expected %0d and %0d",
+                   new_reads,
+                   new_writes,
+                   reads,
+                   writes
+                   ));
+  endtask
+
+  function automatic void restart_window();
+    window_in.delete();
+    window_out.delete();
+    window_start = tb_pkg::cycle;
+  endfunction
+
+  // Cycles between page starts over the last pages, held to the budget of 16 cycles a page above
+  // the page's beats while the source never stalls and the sink is always ready
+  function automatic void measure_throughput(input int unsigned pages);
+    int unsigned count = page_start_cycle.size();
+    int unsigned first;
+    longint unsigned cycles;
+    longint unsigned beats = 0;
+    real per_page;
+    real budget;
+    string figure;
+
+    if (pages < 2 || count < pages) begin
+      script_error($sformatf("measure_throughput %0d: %0d page starts seen", pages, count));
+      return;
+    end
+    first  = count - pages;
+    cycles = page_start_cycle[count-1] - page_start_cycle[first];
+    for (int p = first; p < count - 1; p++) beats += page_beats[p];
+    per_page = real'(cycles) / (pages - 1);
+    budget = real'(beats) / (pages - 1) + PageOverheadBudget;
+    figure = cycles % (pages - 1) == 0 ? $sformatf("%0d", cycles / (pages - 1)) :
+        $sformatf("%0.1f", per_page);
+    $display("throughput: %s cycles a page", figure);
+    if (stall_mode == 0 && sink_mode == 1 && mode_change_cycle <= page_start_cycle[first] &&
+        per_page > budget)
+      script_error($sformatf(
+                   "%s cycles a page for pages of %0.1f beats, above the budget of %0.1f",
+                   figure,
+                   real'(beats) / (pages - 1),
+                   budget
+                   ));
+    restart_window();
+  endfunction
+
+  // Input beats and output beats since the last measure command, paired in order
+  function automatic void measure_latency();
+    int latency;
+    int largest = 0;
+
+    if (window_in.size() == 0 || window_in.size() != window_out.size()) begin
+      script_error($sformatf(
+                   "measure_latency: %0d input beats and %0d output beats since cycle %0d",
+                   window_in.size(),
+                   window_out.size(),
+                   window_start
+                   ));
+      restart_window();
+      return;
+    end
+    foreach (window_in[i]) begin
+      latency = int'(window_out[i]) - int'(window_in[i]);
+      if (latency < 0)
+        script_error($sformatf("measure_latency: output beat %0d shows before its input beat", i));
+      if (latency > largest) largest = latency;
+    end
+    $display("latency: %0d cycles", largest);
+    if (sink_mode == 1 && mode_change_cycle <= window_start && largest > LatencyBudget)
+      script_error($sformatf(
+                   "latency of %0d cycles, above the budget of %0d", largest, LatencyBudget));
+    restart_window();
+  endfunction
+
+  task automatic run_command(command_t command);
+    longint unsigned values[$];
+    logic [31:0] data;
+    string op = command.words[0];
+
+    current_line = command.line;
+    case (op)
+      "slots": begin
+        if (arguments(command, "d", values) && values[0] != SLOTS)
+          script_error($sformatf(
+                       "the case is for SLOTS = %0d, the testbench has %0d", values[0], SLOTS));
+      end
+      "submit": if (arguments(command, "dddddddd", values)) submit(values);
+      "write": begin
+        if (arguments(command, "hhd", values)) begin
+          if (values[0] > 12'hfff || values[1] > 32'hffff_ffff || values[2] > 1)
+            script_error("write: a field is out of range");
+          else write_register(12'(values[0]), 32'(values[1]), values[2][0]);
+        end
+      end
+      "read": begin
+        if (arguments(command, "hhhd", values)) begin
+          if (values[0] > 12'hfff || values[1] > 32'hffff_ffff || values[2] > 32'hffff_ffff ||
+              values[3] > 1)
+            script_error("read: a field is out of range");
+          else begin
+            read_register(12'(values[0]), data, values[3][0]);
+            if ((data & 32'(values[2])) !== (32'(values[1]) & 32'(values[2])))
+              script_error($sformatf(
+                           "read of %03h: %08h, expected %08h under mask %08h",
+                           values[0],
+                           data,
+                           values[1],
+                           values[2]
+                           ));
+          end
+        end
+      end
+      "send": begin
+        if (arguments(command, "dd", values)) begin
+          if (values[0] + values[1] > stream.size())
+            script_error(
+                $sformatf(
+                "send %0d %0d: stream.hex has %0d beats", values[0], values[1], stream.size()));
+          else begin
+            for (longint unsigned i = values[0]; i < values[0] + values[1]; i++)
+            send_list.push_back(int'(i));
+            handed += values[1];
+          end
+        end
+      end
+      "wait_sent": begin
+        if (arguments(command, "d", values)) begin
+          if (values[0] > handed)
+            script_error($sformatf(
+                         "wait_sent %0d: only %0d beats handed to the source", values[0], handed));
+          else wait (beats_in >= values[0]);
+        end
+      end
+      "quiet": begin
+        if (arguments(command, "d", values)) begin
+          quiet_cycles = 0;
+          wait (quiet_cycles >= values[0]);
+        end
+      end
+      "status": if (arguments(command, "hdd", values)) check_status(values);
+      "abort": if (arguments(command, "", values)) write_register(AddrAbort, 32'h1);
+      "forgive": if (arguments(command, "", values)) write_register(AddrForgive, 32'h1);
+      "sink", "stall": begin
+        if (arguments(command, "d", values)) begin
+          if (values[0] > (op == "sink" ? 2 : 1)) script_error({op, ": unknown mode"});
+          else if (op == "sink") sink_mode = int'(values[0]);
+          else stall_mode = int'(values[0]);
+          mode_change_cycle = tb_pkg::cycle;
+        end
+      end
+      "reset": if (arguments(command, "d", values)) block_reset(int'(values[0]));
+      "expect_out": if (arguments(command, "d", values)) wait (beats_out >= values[0]);
+      "idle_check": if (arguments(command, "d", values)) idle_check(int'(values[0]));
+      "access_check": if (arguments(command, "dd", values)) access_check(values[0], values[1]);
+      "measure_throughput":
+      if (arguments(command, "d", values)) measure_throughput(int'(values[0]));
+      "measure_latency": if (arguments(command, "", values)) measure_latency();
+      "end": begin
+        if (arguments(command, "", values)) begin
+          wait (expect_beats_left == 0);
+          // Room for a stray beat after the last expected one
+          repeat (64) @(posedge clk);
+        end
+      end
+      default: script_error({"unknown command ", op});
+    endcase
+  endtask
+
+  initial begin
+    wait (start);
+    rng = new(seed, 13);
+    u_apb.filler = rng;
+    wait (rst_n);
+    foreach (script[i]) begin
+      @(posedge clk);
+      run_command(script[i]);
+      if (error_count != 0) break;
+      if (script[i].words[0] == "end") begin
+        if (i + 1 < script.size()) begin
+          current_line = script[i+1].line;
+          script_error("a command after end");
+        end
+        script_done = 1'b1;
+        break;
+      end
+    end
+    if (error_count == 0 && !script_done) script_error("the script has no end line");
+    script_done = 1'b1;
+  end
+
+endmodule
