@@ -98,7 +98,8 @@ tsr_det_equalizer: start_raw_slot_up, start_raw_slot and start_raw_slot_down (ra
 
 tsr_det_stage #(STAGE): start_z_slot, start_prev_slot_up, start_prev_slot and start_prev_slot_down (slots of stripes k-1, k and k+1 in ring STAGE-1; unused in stage 1), start_wr_slot; one z read port, three read ports on ring STAGE-1 (tied off in stage 1, where prev_rd_en stays low and prev_rd_data is ignored), one write port on ring STAGE. Its ring buses are z_rd_*, prev_rd_* (port 0 for k-1, 1 for k, 2 for k+1) and llr_wr_*. Its four tsr_det_row_det instances take the stripe's four rows. A stripe takes W + 1 cycles, so each detector sees one idle cycle between rows, and a stage accepts at most eight stripes between start and wr_done (ready stays low beyond that), more than the four that the sequencer starts (see Sequencing). The LLRs of rows past H - 1 in a partial last stripe are written as zero.
 
-tsr_det_row_det: in_valid, in_first, in_last, in_u (9-bit signed) and in_taps (h(0,-1) in [7:0], h(0,0) in [15:8], h(0,1) in [23:16], sampled with every cell), in_weight (12 bits, sampled with in_first); out_valid, out_first, out_last and out_llr (8-bit signed), a fixed number of cycles after the matching input. A row is 2 to 384 cells with in_valid high on every cell, and rows may follow each other with no gap. The latency is 72 cycles, so a cell that is sampled in cycle t has its LLR on out_llr in cycle t + 72.
+tsr_det_row_det: in_valid, in_first, in_last, in_u (9-bit signed) and in_ctx (the cell's page context), sampled with every cell; ctx_taps and ctx_weight, the in-row taps and the stage's weight of both contexts (context c has h(0,-1) in ctx_taps[24c+7:24c], h(0,0) and h(0,1) in the next two bytes, and its weight in ctx_weight[12c+11:12c]); out_valid, out_first, out_last and out_llr (8-bit signed), a fixed number of cycles after the matching input. A row is 2 to 384 cells with in_valid high on every cell, and rows may follow each other with no gap. The latency is 72 cycles, so a cell that is sampled in cycle t has its LLR on out_llr in cycle t + 72.
+The row detector keeps its cells in a history of 64 slots, one a cycle, and a slot holds only the sample, the cell's marks and its context. The backward units and the forward side read the taps and the weight from ctx_taps and ctx_weight by that context when they read the slot, up to 64 cycles after the cell came in, so a context's values must hold from its first cell in until the LLR of its last cell is out. The stage meets this without extra logic, because a page's mode does not change while any of its stripes is in the stage, and the checkers of the row detector and the stage both assert it.
 
 tsr_det_output: start_ring (the page's S, 1 to 3) and start_slot; one read port on each LLR ring (port s-1 to ring s); ctx_tag[15:0], ctx_closed[1:0] and ctx_len_err[1:0] from the sequencer; status_push and status_word (tag in [7:0], LEN_ERR in [8]) with status_full to the status FIFO; page_done (pulse with page_done_ctx, in the cycle of the status push) to the sequencer; m_axis_tdata, m_axis_tvalid, m_axis_tready, m_axis_tlast and m_axis_tuser.
 Its read buses are llr_rd_en[2:0], llr_rd_slot, llr_rd_addr and llr_rd_data, with port s-1 on LLR ring s. It is ready when it is not reading a stripe and its next transposition slot is free, and it reads a stripe in W cycles with rd_done on the last read. status_push and page_done follow m_axis_tready in the same cycle, which is the only path from m_axis_tready that leaves the unit, and it ends in registers.

@@ -3,7 +3,9 @@
 // each window starts 31 cycles after its first cell, in one of two backward units, which writes
 // its state metrics into a metric store of the same 64 slots. The forward recursion reads the
 // history 64 cycles late, meets every cell's backward metrics there in forward order, and the
-// difference of the two best sums is weighted, rounded and saturated to the LLR.
+// difference of the two best sums is weighted, rounded and saturated to the LLR. A slot keeps
+// the sample, its marks and its page context, and the taps and weight come from that context
+// wherever the slot is read.
 `include "tsr_det_defs.vh"
 
 module tsr_det_row_det (
@@ -13,8 +15,9 @@ module tsr_det_row_det (
     input in_first,
     input in_last,
     input [`TSR_DET_U_W-1:0] in_u,
-    input [3*`TSR_DET_TGT_TAP_W-1:0] in_taps,
-    input [`TSR_DET_WEIGHT_W-1:0] in_weight,
+    input in_ctx,
+    input [`TSR_DET_CTXS*3*`TSR_DET_TGT_TAP_W-1:0] ctx_taps,
+    input [`TSR_DET_CTXS*`TSR_DET_WEIGHT_W-1:0] ctx_weight,
     output out_valid,
     output out_first,
     output out_last,
@@ -25,7 +28,6 @@ module tsr_det_row_det (
   localparam TAP_W = `TSR_DET_TGT_TAP_W;
   localparam TAPS_W = 3 * TAP_W;
   localparam WEIGHT_W = `TSR_DET_WEIGHT_W;
-  localparam WEIGHT_HIGH_W = WEIGHT_W - TAP_W;
   localparam G_W = `TSR_DET_GAMMA_W;
   localparam DELTA_W = G_W + 1;
   localparam M_W = `TSR_DET_D_W;
@@ -41,7 +43,6 @@ module tsr_det_row_det (
   localparam [SLOT_W-1:0] HEAD_AGE = 2 * WIN - 1;
   localparam [RUN_W-1:0] RUN_FULL = 2 * WIN - 1;
   localparam [7:0] BUSY_CYCLES = SLOTS;
-  localparam DATA_W = WEIGHT_HIGH_W + TAPS_W + U_W;
 
   // Weighting
   localparam PART_W = WEIGHT_W / 3;
@@ -90,17 +91,16 @@ module tsr_det_row_det (
   wire unhead_wr = final_wr && col_past_window && !col_at_window;
   wire [SLOT_W-1:0] unhead_slot = slot_ptr_reg - {{(SLOT_W - 4) {1'b0}}, col_now[3:0]};
 
-  // History
+  // History. The taps and weight are read from ctx_taps and ctx_weight up to 64 cycles after the
+  // cell, so a context's values must hold while any of its cells is inside.
   reg [SLOTS-1:0] slot_valid_reg;
   reg [SLOTS-1:0] slot_first_reg;
   reg [SLOTS-1:0] slot_last_reg;
   reg [SLOTS-1:0] slot_head_reg;
   reg [SLOTS-1:0] slot_final_reg;
+  reg [SLOTS-1:0] slot_ctx_reg;
   reg [RUN_W-1:0] slot_steps_reg[0:SLOTS-1];
-  reg [DATA_W-1:0] slot_data_reg[0:SLOTS-1];
-
-  // The first cell never uses h(0,-1), so its slot carries the weight's low byte there
-  wire [TAP_W-1:0] left_or_weight = in_first ? in_weight[TAP_W-1:0] : in_taps[TAP_W-1:0];
+  reg [U_W-1:0] slot_u_reg[0:SLOTS-1];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -130,9 +130,8 @@ module tsr_det_row_det (
 
   always @(posedge clk) begin
     if (in_valid) begin
-      slot_data_reg[slot_ptr_reg] <= {
-        in_weight[WEIGHT_W-1:TAP_W], in_taps[TAPS_W-1:TAP_W], left_or_weight, in_u
-      };
+      slot_ctx_reg[slot_ptr_reg] <= in_ctx;
+      slot_u_reg[slot_ptr_reg]   <= in_u;
     end
     if (final_wr) begin
       slot_steps_reg[final_slot] <= final_steps;
@@ -173,8 +172,7 @@ module tsr_det_row_det (
   generate
     for (i = 0; i < 2; i = i + 1) begin : g_back
       wire [SLOT_W-1:0] rd_slot = back_rd_slot[i*SLOT_W+:SLOT_W];
-      wire [DATA_W-1:0] rd_data = slot_data_reg[rd_slot];
-      wire unused_weight = &{1'b0, rd_data[DATA_W-1-:WEIGHT_HIGH_W]};
+      wire rd_ctx = slot_ctx_reg[rd_slot];
 
       tsr_det_row_back #(
           .SLOT_W(SLOT_W),
@@ -191,8 +189,8 @@ module tsr_det_row_det (
           .rd_slot(back_rd_slot[i*SLOT_W+:SLOT_W]),
           .rd_first(slot_first_reg[rd_slot]),
           .rd_last(slot_last_reg[rd_slot]),
-          .rd_u(rd_data[U_W-1:0]),
-          .rd_taps(rd_data[U_W+:TAPS_W]),
+          .rd_u(slot_u_reg[rd_slot]),
+          .rd_taps(ctx_taps[rd_ctx*TAPS_W+:TAPS_W]),
           .wr_en(back_wr_en[i]),
           .wr_slot(back_wr_slot[i*SLOT_W+:SLOT_W]),
           .wr_data(back_wr_data[i*3*REL_W+:3*REL_W])
@@ -216,18 +214,8 @@ module tsr_det_row_det (
   wire fwd_valid = slot_valid_reg[slot_ptr_reg];
   wire fwd_first = slot_first_reg[slot_ptr_reg];
   wire fwd_last = slot_last_reg[slot_ptr_reg];
-  wire [DATA_W-1:0] fwd_data = slot_data_reg[slot_ptr_reg];
-  wire [WEIGHT_W-1:0] fwd_slot_weight = {fwd_data[DATA_W-1-:WEIGHT_HIGH_W], fwd_data[U_W+:TAP_W]};
-
-  reg [WEIGHT_W-1:0] row_weight_reg;
-
-  always @(posedge clk) begin
-    if (fwd_valid && fwd_first) begin
-      row_weight_reg <= fwd_slot_weight;
-    end
-  end
-
-  wire [WEIGHT_W-1:0] fwd_weight = fwd_first ? fwd_slot_weight : row_weight_reg;
+  wire fwd_ctx = slot_ctx_reg[slot_ptr_reg];
+  wire [WEIGHT_W-1:0] fwd_weight = ctx_weight[fwd_ctx*WEIGHT_W+:WEIGHT_W];
 
   localparam FWD_TAG_W = WEIGHT_W + SLOT_W + 2;
 
@@ -246,8 +234,8 @@ module tsr_det_row_det (
       .in_tag({fwd_first, fwd_last, slot_ptr_reg, fwd_weight}),
       .in_first(fwd_first),
       .in_last(fwd_last),
-      .in_u(fwd_data[U_W-1:0]),
-      .in_taps(fwd_data[U_W+:TAPS_W]),
+      .in_u(slot_u_reg[slot_ptr_reg]),
+      .in_taps(ctx_taps[fwd_ctx*TAPS_W+:TAPS_W]),
       .out_valid(fwd_branch_valid),
       .out_tag(fwd_branch_tag),
       .out_gamma(fwd_gamma),

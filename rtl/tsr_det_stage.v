@@ -41,6 +41,7 @@ module tsr_det_stage #(
   `include "tsr_det_est_table.vh"
 
   localparam MODE_BITS = `TSR_DET_MODE_BITS;
+  localparam CTXS = `TSR_DET_CTXS;
   localparam W_W = `TSR_DET_W_W;
   localparam H_W = `TSR_DET_H_W;
   localparam STRIPE_W = `TSR_DET_STRIPE_W;
@@ -322,8 +323,7 @@ module tsr_det_stage #(
   reg in_valid_reg;
   reg in_first_reg;
   reg in_last_reg;
-  reg [3*TAP_W-1:0] in_taps_reg;
-  reg [WEIGHT_W-1:0] in_weight_reg;
+  reg in_ctx_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -369,21 +369,22 @@ module tsr_det_stage #(
     if (c3_valid_reg) begin
       in_first_reg <= c3_first_reg;
       in_last_reg  <= c3_last_reg;
+      in_ctx_reg   <= c3_ctx_reg;
     end
   end
 
-  // In-row taps h(0, -1), h(0, 0), h(0, 1) and the weight, with the row's first cell
+  // In-row taps h(0, -1), h(0, 0), h(0, 1) and the stage's weight of both contexts
   localparam WEIGHT_LSB = `TSR_DET_MODE_WEIGHT_LSB + (STAGE - 1) * WEIGHT_W;
-  wire [TGT_W-1:0] c3_tgt = ctx_mode[c3_ctx_reg*MODE_BITS+`TSR_DET_MODE_TGT_LSB+:TGT_W];
-  wire [WEIGHT_W-1:0] c3_weight = ctx_mode[c3_ctx_reg*MODE_BITS+WEIGHT_LSB+:WEIGHT_W];
-  wire [2*SPAN*TAP_W-1:0] unused_c3_tgt = {c3_tgt[2*SPAN*TAP_W+:SPAN*TAP_W], c3_tgt[0+:SPAN*TAP_W]};
+  wire [CTXS*SPAN*TAP_W-1:0] row_taps;
+  wire [  CTXS*WEIGHT_W-1:0] row_weight;
 
-  always @(posedge clk) begin
-    if (c3_valid_reg && c3_first_reg) begin
-      in_taps_reg   <= c3_tgt[SPAN*TAP_W+:SPAN*TAP_W];
-      in_weight_reg <= c3_weight;
+  generate
+    for (i = 0; i < CTXS; i = i + 1) begin : g_ctx
+      assign row_taps[i*SPAN*TAP_W+:SPAN*TAP_W] =
+          ctx_mode[i*MODE_BITS+`TSR_DET_MODE_TGT_LSB+SPAN*TAP_W+:SPAN*TAP_W];
+      assign row_weight[i*WEIGHT_W+:WEIGHT_W] = ctx_mode[i*MODE_BITS+WEIGHT_LSB+:WEIGHT_W];
     end
-  end
+  endgenerate
 
   // u of the four rows and their detectors
   wire [ROWS-1:0] out_valid;
@@ -445,8 +446,9 @@ module tsr_det_stage #(
           .in_first(in_first_reg),
           .in_last(in_last_reg),
           .in_u(u_reg),
-          .in_taps(in_taps_reg),
-          .in_weight(in_weight_reg),
+          .in_ctx(in_ctx_reg),
+          .ctx_taps(row_taps),
+          .ctx_weight(row_weight),
           .out_valid(out_valid[i]),
           .out_first(out_first[i]),
           .out_last(out_last[i]),

@@ -9,7 +9,10 @@ module tb_det_row_det;
   localparam LLR_W = `TSR_DET_LLR_W;
   localparam MAX_CELLS = `TSR_DET_W_MAX;
   localparam EXHAUSTIVE_MAX = 16;
-  localparam RANDOM_ROWS = 1000;
+  localparam RANDOM_RUNS = 100;
+  localparam RUN_ROWS = 10;
+  localparam CTXS = `TSR_DET_CTXS;
+  localparam TAPS_W = 3 * TAP_W;
   localparam QUEUE = 4096;
   localparam TIMEOUT = 3000000;
   localparam MAX_REPORTS = 20;
@@ -37,8 +40,9 @@ module tb_det_row_det;
   reg in_first;
   reg in_last;
   reg signed [U_W-1:0] in_u;
-  reg [3*TAP_W-1:0] in_taps;
-  reg [WEIGHT_W-1:0] in_weight;
+  reg in_ctx;
+  reg [CTXS*TAPS_W-1:0] ctx_taps;
+  reg [CTXS*WEIGHT_W-1:0] ctx_weight;
   wire out_valid;
   wire out_first;
   wire out_last;
@@ -51,8 +55,9 @@ module tb_det_row_det;
       .in_first(in_first),
       .in_last(in_last),
       .in_u(in_u),
-      .in_taps(in_taps),
-      .in_weight(in_weight),
+      .in_ctx(in_ctx),
+      .ctx_taps(ctx_taps),
+      .ctx_weight(ctx_weight),
       .out_valid(out_valid),
       .out_first(out_first),
       .out_last(out_last),
@@ -63,6 +68,7 @@ module tb_det_row_det;
   integer exp_llr[0:QUEUE-1];
   reg exp_first[0:QUEUE-1];
   reg exp_last[0:QUEUE-1];
+  reg exp_ctx[0:QUEUE-1];
   integer exp_cycle[0:QUEUE-1];
   integer exp_row[0:QUEUE-1];
   integer exp_cell[0:QUEUE-1];
@@ -73,6 +79,10 @@ module tb_det_row_det;
   integer cells_checked;
   integer unsaturated;
 
+  // Cells of each context whose LLR has not yet come out
+  integer flight[0:CTXS-1];
+  integer mixed_rows;
+
   // Row under construction
   integer row_u[0:MAX_CELLS-1];
   integer row_llr[0:MAX_CELLS-1];
@@ -80,6 +90,7 @@ module tb_det_row_det;
   integer row_w;
   integer row_taps[0:2];
   integer row_weight;
+  integer row_ctx;
   integer rows_sent;
   integer exhaustive_rows;
   integer vector_rows;
@@ -119,6 +130,7 @@ module tb_det_row_det;
           unsaturated = unsaturated + 1;
         end
         cells_checked = cells_checked + 1;
+        flight[exp_ctx[head%QUEUE]] = flight[exp_ctx[head%QUEUE]] - 1;
         head = head + 1;
       end
     end else if (rst_n && out_valid !== 1'b0) begin
@@ -127,6 +139,7 @@ module tb_det_row_det;
     end else if (rst_n && latency >= 0 && head != tail) begin
       if (cycle - exp_cycle[head%QUEUE] >= latency) begin
         report("missing output", head % QUEUE, exp_llr[head%QUEUE], 0);
+        flight[exp_ctx[head%QUEUE]] = flight[exp_ctx[head%QUEUE]] - 1;
         head = head + 1;
       end
     end
@@ -228,74 +241,138 @@ module tb_det_row_det;
     end
   endfunction
 
-  // One row in four has channel-sized values, where a small error in D still shows in L
-  task automatic random_row(input integer width);
+  // A run of rows shares its context's taps and weight, as the rows of a page do. One run in
+  // four has channel-sized values, where a small error in D still shows in L.
+  integer run_w[0:RUN_ROWS-1];
+  integer run_u[0:RUN_ROWS*EXHAUSTIVE_MAX-1];
+  integer run_d[0:RUN_ROWS*EXHAUSTIVE_MAX-1];
+
+  task automatic random_run(input integer run);
+    integer r;
     integer c;
     integer quiet;
+    integer largest;
     begin
-      row_w = width;
       quiet = (pick(0, 3) == 0);
       for (c = 0; c < 3; c = c + 1) row_taps[c] = quiet ? pick(-48, 48) : pick_tap();
       row_weight = pick_weight();
-      for (c = 0; c < width; c = c + 1) begin
-        case (pick(
-            0, 9
-        ))
-          0: row_u[c] = quiet ? pick(-64, 64) : -256;
-          1: row_u[c] = quiet ? pick(-64, 64) : 255;
-          default: row_u[c] = quiet ? pick(-64, 64) : pick(-256, 255);
-        endcase
-      end
-    end
-  endtask
-
-  // The largest weight that keeps every LLR of the row off the rails
-  task automatic fit_weight;
-    integer c;
-    integer largest;
-    begin
       largest = 1;
-      for (c = 0; c < row_w; c = c + 1) begin
-        if (row_d[c] > largest) largest = row_d[c];
-        if (-row_d[c] > largest) largest = -row_d[c];
+      for (r = 0; r < RUN_ROWS; r = r + 1) begin
+        row_w = pick(2, EXHAUSTIVE_MAX);
+        for (c = 0; c < row_w; c = c + 1) begin
+          case (pick(
+              0, 9
+          ))
+            0: row_u[c] = quiet ? pick(-64, 64) : -256;
+            1: row_u[c] = quiet ? pick(-64, 64) : 255;
+            default: row_u[c] = quiet ? pick(-64, 64) : pick(-256, 255);
+          endcase
+        end
+        exhaustive_reference();
+        run_w[r] = row_w;
+        for (c = 0; c < row_w; c = c + 1) begin
+          run_u[r*EXHAUSTIVE_MAX+c] = row_u[c];
+          run_d[r*EXHAUSTIVE_MAX+c] = row_d[c];
+          if (row_d[c] > largest) largest = row_d[c];
+          if (-row_d[c] > largest) largest = -row_d[c];
+        end
       end
-      row_weight = (127 * 16384) / largest;
-      if (row_weight > 4095) row_weight = 4095;
-      for (c = 0; c < row_w; c = c + 1) row_llr[c] = weigh(row_d[c], row_weight);
+
+      // in one run of three, the largest weight that keeps every LLR of the run off the rails
+      if (pick(0, 2) == 0) begin
+        row_weight = (127 * 16384) / largest;
+        if (row_weight > 4095) row_weight = 4095;
+      end
+
+      row_ctx = run % CTXS;
+      for (r = 0; r < RUN_ROWS; r = r + 1) begin
+        row_w = run_w[r];
+        for (c = 0; c < row_w; c = c + 1) begin
+          row_u[c]   = run_u[r*EXHAUSTIVE_MAX+c];
+          row_llr[c] = weigh(run_d[r*EXHAUSTIVE_MAX+c], row_weight);
+        end
+        send_row(row_gap((run / 2) % 2));
+        exhaustive_rows = exhaustive_rows + 1;
+      end
     end
   endtask
 
-  // Driver: gap cycles of noise with in_valid low, then the row's cells back to back
+  // Contexts with no cell inside get noise, so that a read of the wrong context shows
+  task automatic scramble_idle(input integer keep);
+    integer k;
+    begin
+      for (k = 0; k < CTXS; k = k + 1) begin
+        if (k != keep && flight[k] == 0) begin
+          ctx_taps[k*TAPS_W+:TAPS_W] <= $random(rng);
+          ctx_weight[k*WEIGHT_W+:WEIGHT_W] <= $random(rng);
+        end
+      end
+    end
+  endtask
+
+  task automatic noise_cycle;
+    begin
+      @(posedge clk);
+      in_valid <= 1'b0;
+      in_first <= $random(rng);
+      in_last <= $random(rng);
+      in_u <= $random(rng);
+      in_ctx <= $random(rng);
+      scramble_idle(-1);
+    end
+  endtask
+
+  function automatic [TAPS_W+WEIGHT_W-1:0] row_values;
+    begin
+      row_values = {
+        row_weight[WEIGHT_W-1:0],
+        row_taps[2][TAP_W-1:0],
+        row_taps[1][TAP_W-1:0],
+        row_taps[0][TAP_W-1:0]
+      };
+    end
+  endfunction
+
+  function automatic [TAPS_W+WEIGHT_W-1:0] ctx_values(input integer k);
+    begin
+      ctx_values = {ctx_weight[k*WEIGHT_W+:WEIGHT_W], ctx_taps[k*TAPS_W+:TAPS_W]};
+    end
+  endfunction
+
+  // Driver: gap cycles of noise with in_valid low, then more until the row's context holds its
+  // values or is empty, then the row's cells back to back
   task automatic send_row(input integer gap);
     integer c;
     integer slot;
+    reg [TAPS_W+WEIGHT_W-1:0] values;
     begin
-      repeat (gap) begin
-        @(posedge clk);
-        in_valid <= 1'b0;
-        in_first <= $random(rng);
-        in_last <= $random(rng);
-        in_u <= $random(rng);
-        in_taps <= $random(rng);
-        in_weight <= $random(rng);
-      end
+      values = row_values();
+      repeat (gap) noise_cycle();
+      while (flight[row_ctx] != 0 && ctx_values(row_ctx) != values) noise_cycle();
       while (tail - head > QUEUE - MAX_CELLS) @(posedge clk);
+      if (flight[CTXS-1-row_ctx] != 0) mixed_rows = mixed_rows + 1;
       for (c = 0; c < row_w; c = c + 1) begin
         @(posedge clk);
         in_valid <= 1'b1;
         in_first <= (c == 0);
-        in_last <= (c == row_w - 1);
-        in_u <= row_u[c];
-        in_taps <= {row_taps[2][TAP_W-1:0], row_taps[1][TAP_W-1:0], row_taps[0][TAP_W-1:0]};
-        in_weight <= (c == 0) ? row_weight : $random(rng);
+        in_last  <= (c == row_w - 1);
+        in_u     <= row_u[c];
+        in_ctx   <= row_ctx;
+        if (c == 0) begin
+          ctx_taps[row_ctx*TAPS_W+:TAPS_W] <= values[TAPS_W-1:0];
+          ctx_weight[row_ctx*WEIGHT_W+:WEIGHT_W] <= values[TAPS_W+:WEIGHT_W];
+        end
+        scramble_idle(row_ctx);
         slot = tail % QUEUE;
         exp_llr[slot] = row_llr[c];
         exp_first[slot] = (c == 0);
         exp_last[slot] = (c == row_w - 1);
+        exp_ctx[slot] = row_ctx;
         exp_cycle[slot] = cycle + 1;
         exp_row[slot] = rows_sent;
         exp_cell[slot] = c;
         exp_width[slot] = row_w;
+        flight[row_ctx] = flight[row_ctx] + 1;
         tail = tail + 1;
       end
       rows_sent = rows_sent + 1;
@@ -334,6 +411,7 @@ module tb_det_row_det;
             row_taps[1] = (tap_case == 0 || tap_case == 3) ? -128 : 127;
             row_taps[2] = (tap_case == 0 || tap_case == 2) ? -128 : 127;
             row_weight = weight_case ? 4095 : 0;
+            row_ctx = rows_sent % CTXS;
             exhaustive_reference();
             send_row(row_gap(tap_case[0]));
             exhaustive_rows = exhaustive_rows + 1;
@@ -348,7 +426,8 @@ module tb_det_row_det;
         row_taps[0] = u_case[1] ? 127 : -128;
         row_taps[1] = 127;
         row_taps[2] = u_case[0] ? -128 : 127;
-        row_weight  = u_case[0] ? 4095 : 1;
+        row_weight = u_case[0] ? 4095 : 1;
+        row_ctx = rows_sent % CTXS;
         exhaustive_reference();
         send_row(0);
         exhaustive_rows = exhaustive_rows + 1;
@@ -388,6 +467,7 @@ module tb_det_row_det;
             $finish;
           end
         end
+        row_ctx = row % CTXS;
         send_row(row_gap(row[1]));
         vector_rows = vector_rows + 1;
       end
@@ -407,6 +487,9 @@ module tb_det_row_det;
     latency = -1;
     cells_checked = 0;
     unsaturated = 0;
+    flight[0] = 0;
+    flight[1] = 0;
+    mixed_rows = 0;
     rows_sent = 0;
     exhaustive_rows = 0;
     vector_rows = 0;
@@ -416,22 +499,17 @@ module tb_det_row_det;
     in_first = 1'b0;
     in_last = 1'b0;
     in_u = '0;
-    in_taps = '0;
-    in_weight = '0;
+    in_ctx = 1'b0;
+    ctx_taps = '0;
+    ctx_weight = '0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     idle(3);
 
     directed_rows();
 
-    // random rows of 2 to 16 cells, in runs back to back and runs with gaps
-    for (i = 0; i < RANDOM_ROWS; i = i + 1) begin
-      random_row(pick(2, EXHAUSTIVE_MAX));
-      exhaustive_reference();
-      if (pick(0, 2) == 0) fit_weight();
-      send_row(row_gap((i / 10) % 2));
-      exhaustive_rows = exhaustive_rows + 1;
-    end
+    // random rows of 2 to 16 cells, in runs back to back and runs with gaps, the contexts in turn
+    for (i = 0; i < RANDOM_RUNS; i = i + 1) random_run(i);
 
     if ($value$plusargs("vectors=%s", vectors)) begin
       vector_file_rows(vectors);
@@ -448,13 +526,15 @@ module tb_det_row_det;
     end
     idle(50);
 
-    if (errors == 0 && cells_checked == tail && tail > 0) begin
+    if (errors == 0 && cells_checked == tail && tail > 0 && mixed_rows > 0) begin
       $display(
-          "tb_det_row_det PASSED: seed %0d, %0d rows (%0d exhaustive, %0d from vectors), %0d cells, %0d unsaturated, latency %0d",
-          seed, rows_sent, exhaustive_rows, vector_rows, cells_checked, unsaturated, latency);
+          "tb_det_row_det PASSED: seed %0d, %0d rows (%0d exhaustive, %0d from vectors, %0d behind the other context), %0d cells, %0d unsaturated, latency %0d",
+          seed, rows_sent, exhaustive_rows, vector_rows, mixed_rows, cells_checked, unsaturated,
+          latency);
     end else begin
-      $error("tb_det_row_det FAILED: seed %0d, %0d errors, %0d of %0d cells checked", seed, errors,
-             cells_checked, tail);
+      $error(
+          "tb_det_row_det FAILED: seed %0d, %0d errors, %0d of %0d cells checked, %0d rows behind the other context",
+          seed, errors, cells_checked, tail, mixed_rows);
     end
     $finish;
   end

@@ -11,6 +11,9 @@ module tsr_det_row_det_sva #(
     input in_valid,
     input in_first,
     input in_last,
+    input in_ctx,
+    input [`TSR_DET_CTXS*3*`TSR_DET_TGT_TAP_W-1:0] ctx_taps,
+    input [`TSR_DET_CTXS*`TSR_DET_WEIGHT_W-1:0] ctx_weight,
     input out_valid,
     input out_first,
     input out_last,
@@ -65,6 +68,7 @@ module tsr_det_row_det_sva #(
   logic [LATENCY-1:0] valid_pipe;
   logic [LATENCY-1:0] first_pipe;
   logic [LATENCY-1:0] last_pipe;
+  logic [LATENCY-1:0] ctx_pipe;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,6 +78,7 @@ module tsr_det_row_det_sva #(
     end
     first_pipe <= {first_pipe[LATENCY-2:0], in_first};
     last_pipe  <= {last_pipe[LATENCY-2:0], in_last};
+    ctx_pipe   <= {ctx_pipe[LATENCY-2:0], in_ctx};
   end
 
   a_latency :
@@ -90,6 +95,42 @@ module tsr_det_row_det_sva #(
       {out_first, out_last, out_llr}
   ))
   else $error("row detector output unknown while valid");
+
+  // A context's taps and weight hold from its first cell in to the LLR of its last cell
+  localparam CTXS = `TSR_DET_CTXS;
+  localparam CTX_W = 3 * `TSR_DET_TGT_TAP_W + `TSR_DET_WEIGHT_W;
+
+  for (genvar c = 0; c < CTXS; c++) begin : g_ctx
+    wire [CTX_W-1:0] values = {
+      ctx_weight[c*`TSR_DET_WEIGHT_W+:`TSR_DET_WEIGHT_W],
+      ctx_taps[c*3*`TSR_DET_TGT_TAP_W+:3*`TSR_DET_TGT_TAP_W]
+    };
+    wire cell_in = in_valid && (in_ctx == c);
+    wire cell_out = valid_pipe[LATENCY-2] && (ctx_pipe[LATENCY-2] == c);
+    logic [`TSR_DET_COL_W:0] cells;
+    logic held;
+    logic [CTX_W-1:0] held_values;
+
+    // $stable failed in Verilator in this loop with a false antecedent, so we keep the values here
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        cells <= '0;
+        held  <= 1'b0;
+      end else begin
+        if (cell_in != cell_out) cells <= cell_in ? cells + 1'b1 : cells - 1'b1;
+        held <= cell_in || cells != 0;
+      end
+      held_values <= values;
+    end
+
+    a_ctx_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) held |-> values == held_values)
+    else $error("row detector context %0d changed its taps or weight with cells inside", c);
+
+    a_ctx_known :
+    assert property (@(posedge clk) disable iff (!rst_n) cell_in |-> !$isunknown(values))
+    else $error("row detector context %0d unknown at a cell", c);
+  end
 
   // Run launches and metric store
   a_launch_free :
@@ -141,6 +182,9 @@ bind tsr_det_row_det tsr_det_row_det_sva u_row_det_sva (
     .in_valid(in_valid),
     .in_first(in_first),
     .in_last(in_last),
+    .in_ctx(in_ctx),
+    .ctx_taps(ctx_taps),
+    .ctx_weight(ctx_weight),
     .out_valid(out_valid),
     .out_first(out_first),
     .out_last(out_last),

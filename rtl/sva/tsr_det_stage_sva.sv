@@ -45,6 +45,10 @@ module tsr_det_stage_sva #(
   logic first_q[DEPTH];
   logic last_q[DEPTH];
   logic [SLOT_W-1:0] slot_q[DEPTH];
+  logic ctx_q[DEPTH];
+  int ctx_stripes[2];
+  logic [1:0] mode_held;
+  logic [2*MODE_BITS-1:0] held_mode;
   int started;
   int read;
   int written;
@@ -68,13 +72,21 @@ module tsr_det_stage_sva #(
       written <= 0;
       reads <= 0;
       writes <= 0;
+      ctx_stripes <= '{0, 0};
+      mode_held <= 2'b00;
     end else begin
+      for (int c = 0; c < 2; c++) begin
+        ctx_stripes[c] <= ctx_stripes[c] + int'(start && start_ctx == c) -
+            int'(wr_done && ctx_q[written%DEPTH] == c);
+        mode_held[c] <= (start && start_ctx == c) || ctx_stripes[c] != 0;
+      end
       if (start) begin
         w_q[started%DEPTH] <= start_w;
         rows_q[started%DEPTH] <= start_rows;
         first_q[started%DEPTH] <= (start_stripe == 0);
         last_q[started%DEPTH] <= start_last;
         slot_q[started%DEPTH] <= start_wr_slot;
+        ctx_q[started%DEPTH] <= start_ctx;
         started <= started + 1;
       end
       if (rd_done) begin
@@ -179,6 +191,17 @@ module tsr_det_stage_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) wr_done |-> written < read && llr_wr_en &&
       llr_wr_addr == wr_w - 1)
   else $error("wr_done before rd_done or not with the write of column W - 1");
+
+  // The row detectors read a context's taps and weight until the stripe's last LLR column. The
+  // mode of the cycle before is kept here, because Verilator failed $stable in a loop like this.
+  always_ff @(posedge clk) held_mode <= ctx_mode;
+
+  for (genvar c = 0; c < 2; c++) begin : g_ctx
+    a_mode_stable :
+    assert property (@(posedge clk) disable iff (!rst_n) mode_held[c] |->
+        ctx_mode[c*MODE_BITS+:MODE_BITS] == held_mode[c*MODE_BITS+:MODE_BITS])
+    else $error("context %0d mode changed while a stripe of its page was in the stage", c);
+  end
 
   // The four row detectors run in step
   a_detectors_in_step :
