@@ -5,6 +5,7 @@ module tsr_retry_store_sva #(
     parameter BUFS = 3
 ) (
     input clk,
+    input rst_n,
 
     input                         rd_en,
     input [ `TSR_RETRY_BUF_W-1:0] rd_buf,
@@ -23,8 +24,9 @@ module tsr_retry_store_sva #(
   localparam WORD_W = `TSR_RETRY_WORD_W;
   localparam DEPTH = `TSR_RETRY_DEPTH;
 
-  // The store has no reset, so its rules hold from the first cycle whose inputs are known
-  wire known = !$isunknown({rd_en, wr_en});
+  // The store has no reset of its own. Its rules hold outside the block's reset, because the
+  // sequencer's registers are random until the first reset edge.
+  wire known = rst_n && !$isunknown({rd_en, wr_en});
 
   // Accesses
   a_buffer_range :
@@ -97,18 +99,19 @@ module tsr_retry_store_sva #(
 
 endmodule
 
-bind tsr_retry_store tsr_retry_store_sva #(
+bind tsr_retry_top tsr_retry_store_sva #(
     .BUFS(BUFS)
 ) u_store_sva (
     .clk(clk),
-    .rd_en(rd_en),
-    .rd_buf(rd_buf),
-    .rd_addr(rd_addr),
-    .rd_data(rd_data),
-    .wr_en(wr_en),
-    .wr_buf(wr_buf),
-    .wr_addr(wr_addr),
-    .wr_data(wr_data),
-    .buf_ce(buf_ce),
-    .buf_we(buf_write)
+    .rst_n(rst_n),
+    .rd_en(u_store.rd_en),
+    .rd_buf(u_store.rd_buf),
+    .rd_addr(u_store.rd_addr),
+    .rd_data(u_store.rd_data),
+    .wr_en(u_store.wr_en),
+    .wr_buf(u_store.wr_buf),
+    .wr_addr(u_store.wr_addr),
+    .wr_data(u_store.wr_data),
+    .buf_ce(u_store.buf_ce),
+    .buf_we(u_store.buf_write)
 );
