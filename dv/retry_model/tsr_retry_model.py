@@ -226,6 +226,8 @@ class Run:
         self.len_err = False
         self.out_started = False
         self.status = None
+        # What the job does to the slot table and the owed count, applied when its status is pushed
+        self.effects = []
 
 
 class RetryModel:
@@ -452,14 +454,14 @@ class RetryModel:
         self.run = run
         if job.aborted:
             if job.op == OP_START:
-                self._empty(job.slot)
+                run.effects.append(lambda: self._empty(job.slot))
             if job.op in (OP_START, OP_COMBINE):
-                self._owe()
-            run.status = self._status(run, aborted=True)
+                run.effects.append(self._owe)
+            run.status = self._status(run, aborted=True, k=0 if job.op == OP_START else None)
             return
         if job.op != OP_START and (self.k[job.slot] == 0 or self.slot_cells[job.slot] != job.cells):
             if job.op == OP_COMBINE:
-                self._owe()
+                run.effects.append(self._owe)
             run.status = self._status(run, mode_err=True)
             return
         if job.op == OP_READOUT:
@@ -476,6 +478,8 @@ class RetryModel:
             self._issue(run, np.zeros((run.beats - run.q, LANES), dtype=np.int64), silent=True)
             self._finish(run)
         if run.phase == "post" and len(self.statuses) < STATUS_DEPTH:
+            for effect in run.effects:
+                effect()
             word, flips, mag = run.status
             self.statuses.append((word, flips, mag, run.job.seq))
             if word & STATUS_LEN_ERR:
@@ -528,26 +532,33 @@ class RetryModel:
             run.status = self._status(run, flips=run.flips, mag=run.mag)
         elif run.len_err or job.aborted:
             if job.op == OP_START:
-                self._empty(slot)
+                run.effects.append(lambda: self._empty(slot))
             run.status = self._status(run, len_err=run.len_err and not job.aborted, aborted=job.aborted,
-                                      flips=0 if job.aborted else run.flips, mag=0 if job.aborted else run.mag)
+                                      flips=0 if job.aborted else run.flips, mag=0 if job.aborted else run.mag,
+                                      k=0 if job.op == OP_START else None)
         else:
-            self.buffer_of[slot], self.spare = self.spare, self.buffer_of[slot]
-            if job.op == OP_START:
-                self.k[slot] = 1
-                self.slot_cells[slot] = job.cells
-            else:
-                self.k[slot] = min(self.k[slot] + 1, K_MAX)
-            run.status = self._status(run, committed=True, flips=run.flips, mag=run.mag)
+            run.effects.append(lambda: self._commit(job))
+            k_after = 1 if job.op == OP_START else min(self.k[slot] + 1, K_MAX)
+            run.status = self._status(run, committed=True, flips=run.flips, mag=run.mag, k=k_after)
         run.phase = "post"
+
+    def _commit(self, job):
+        slot = job.slot
+        self.buffer_of[slot], self.spare = self.spare, self.buffer_of[slot]
+        if job.op == OP_START:
+            self.k[slot] = 1
+            self.slot_cells[slot] = job.cells
+        else:
+            self.k[slot] = min(self.k[slot] + 1, K_MAX)
 
     def _empty(self, slot):
         self.k[slot] = 0
         self.slot_cells[slot] = 0
 
-    def _status(self, run, committed=False, len_err=False, mode_err=False, aborted=False, flips=0, mag=0):
+    def _status(self, run, committed=False, len_err=False, mode_err=False, aborted=False, flips=0, mag=0, k=None):
         job = run.job
-        word = status_word(job.tag, job.op, job.slot, self.k[job.slot], committed, len_err, mode_err, aborted)
+        k_after = self.k[job.slot] if k is None else k
+        word = status_word(job.tag, job.op, job.slot, k_after, committed, len_err, mode_err, aborted)
         return word, flips & ((1 << FLIPS_W) - 1), mag & ((1 << MAG_W) - 1)
 
     def _abort_running(self, run):
