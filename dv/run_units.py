@@ -46,9 +46,13 @@ UNITS = [
      ["dv/det_row/tb_det_row_det.f"], "tb_det_row_det", [1, 2], "+seed={seed} +vectors={dir}/vectors.txt"),
     ("det_chain",
      ["dv/det_chain/gen_chain_case.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
-     ["rtl/tsr.f", "rtl/tsr_det.f", "dv/macros.f", "dv/checkers.f", "dv/det_checkers.f",
-      "dv/det_chain/tb_det_chain.f"], "tb_det_chain", [1, 2], "+vectors={dir}/vectors.txt"),
+     ["rtl/tsr.f", "rtl/tsr_det.f", "rtl/tsr_retry.f", "dv/macros.f", "dv/checkers.f", "dv/det_checkers.f",
+      "dv/retry_checkers.f", "dv/det_chain/tb_det_chain.f"],
+     "tb_det_chain", [1, 2], "+vectors={dir}/vectors.txt"),
     ("reset_x", None, ["rtl/tsr.f", "dv/macros.f", "dv/checkers.f", "dv/gate/tb_reset_x.f"], "tb_reset_x", [1], ""),
+    ("retry_dp",
+     ["dv/retry_dp/gen_dp_vectors.py", "--seed", "{seed}", "--out", "{dir}/vectors.txt"],
+     ["dv/retry_dp/tb_retry_datapath.f"], "tb_retry_datapath", [1, 2], "+vectors={dir}/vectors.txt"),
 ]
 
 PASS_LINE = re.compile(r"PASSED|\b[1-9]\d* passed, 0 failed")
