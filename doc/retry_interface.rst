@@ -43,7 +43,7 @@ Reset
 
 The block has one clock domain, so its reset clears everything. The staging registers return to their reset values, all slots become empty, and queued jobs, the running job, queued status words, owed pages, the last popped FLIPS and MAG and the interrupt causes are lost. A page that was partly sent on the output ends there without its tlast, and a job cut by the reset posts no status. While rst_n is low, s_axis_tready, m_axis_tvalid, s_apb_pready and irq are low, so no port accepts or offers a transfer.
 
-An APB access in the first cycle after rst_n rises is taken, and an access set up while rst_n is low waits in its access phase and is taken in that cycle. s_axis_tready comes from a register and rises [design figure pending: the first cycle after reset in which s_axis_tready can be high].
+An APB access in the first cycle after rst_n rises is taken, and an access set up while rst_n is low waits in its access phase and is taken in that cycle. s_axis_tready comes from a register, which the reset clears, so it is still low in the first cycle after rst_n rises and is high from the second. A beat offered in the first cycle after reset transfers one cycle later.
 
 The read detector is not reset with the engine and may be in the middle of a page. After reset the input drops beats until one carries s_axis_tuser, so the tail of an old page never pairs with a new job.
 
@@ -59,9 +59,11 @@ Input framing
 
 Pages pair with the jobs that take input (START and COMBINE) in submission order. A READOUT takes no page.
 
-With no page open, beats without tuser are accepted and dropped whatever their tlast, and a beat with tuser is accepted and held inside the input. s_axis_tready then stays low until the next job that takes input starts and takes the held beat as its page's first beat, or until an owed page consumes it (see "Abort and owed pages"). A page is open from its first beat until its tlast, its beat B - 1 or a beat with tuser, whichever comes first.
+With no page open, beats without tuser are accepted and dropped whatever their tlast, and a beat with tuser is accepted and held inside the input. One more beat is accepted behind it, and s_axis_tready then stays low until the next job that takes input starts and takes the held beat as its page's first beat, or until an owed page consumes it (see "Abort and owed pages"). A page is open from its first beat until its tlast, its beat B - 1 or a beat with tuser, whichever comes first.
 
-Inside an open page, s_axis_tready is high while the job can take the beat, that is while the output has room for the beat (jobs with output on) and, for a COMBINE, while the slot's old word for the beat has been read ahead. A page streams at one beat a cycle while m_axis_tready is high. Every drop (beats before a tuser, beats after a page's end, owed pages and the rest of an aborted job's page) runs at one beat a cycle whatever the output and the old words hold, so a drop never waits on m_axis_tready. [design figure pending: the cycles in which s_axis_tready is low between the last beat of one page and the first beat of the next, with the next job already queued.]
+Inside an open page, s_axis_tready is high while the job can take the beat, that is while the output has room for the beat (jobs with output on) and, for a COMBINE, while the slot's old word for the beat has been read ahead. A page streams at one beat a cycle while m_axis_tready is high. Every drop (beats before a tuser, beats after a page's end, owed pages and the rest of an aborted job's page) runs at one beat a cycle whatever the output and the old words hold, so a drop never waits on m_axis_tready.
+
+The input holds up to two accepted beats that have not yet entered the datapath, and s_axis_tready is low exactly while it holds two. Inside a page this happens only while the beat in front waits for its old word or for room at the output. Between two pages, the next page's first two beats are accepted while the next job starts, and s_axis_tready is then low until its first beat enters the datapath, for a few cycles with the next job already queued. Back-to-back COMBINEs of 1,985-beat pages with the output ready take at most 2,001 cycles a page (see Targets).
 
 =========================  =========================================================================================
 event                      outcome
@@ -74,7 +76,7 @@ tuser and tlast on a beat  the beat is a whole page of one beat. For a job with 
 beat with no page open     accepted and dropped if it has no tuser, otherwise held, or opens a dropped page while pages are owed
 =========================  =========================================================================================
 
-The length error is known when beat B - 1 is issued or when the page closes early, so a job's last output beat never waits for a late tlast. While the input issues a zero fill, [design figure pending: whether s_axis_tready can be high during a zero fill, so that junk is dropped and the next tuser beat held in parallel].
+The length error is known when beat B - 1 is issued or when the page closes early, so a job's last output beat never waits for a late tlast. While the input issues a zero fill, no page is open, so it goes on accepting and dropping beats without tuser and holds a beat with tuser for the next job, exactly as between pages.
 
 Output
 ~~~~~~
@@ -98,7 +100,7 @@ READOUT  the slot's sums         (never commits)                 (never changes 
 
 A START or COMBINE commits when its page had no length error and the job was not aborted. A START that does not commit empties its slot because the old contents belong to an earlier page, and the COMBINE and READOUT jobs queued behind it must not add a new page's passes to them. They find the slot empty and end with a mode error. A reset empties every slot.
 
-A slot changes only at these commits and discards, which happen in submission order, so each job sees the slot as the jobs before it left it. The host can therefore queue a START and the COMBINEs of later passes on one slot at once. A SLOT register shows a job's commit or discard no later than the cycle in which the job's status is pushed, so after popping a job's status the host reads the slot as that job left it.
+A slot changes only at these commits and discards, which happen in submission order, so each job sees the slot as the jobs before it left it. The host can therefore queue a START and the COMBINEs of later passes on one slot at once. A job's commit or discard takes effect in the cycle in which its status is pushed, and the SLOT register shows it from the next cycle. A job that waits for room in a full status FIFO leaves its slot as it was until then, so after popping a job's status the host always reads the slot as that job left it.
 
 Jobs
 ----
@@ -115,7 +117,7 @@ READOUT  2     no            sends the slot's sums through the output gain
 
 A submit is refused, with s_apb_pslverr and no change to the queue, when the queue holds four jobs (cause SUBMIT_OVF), or when the staged job is out of range (cause MODE_ERR): op 3, a slot at or past SLOTS, or CELLS outside 12 to 24,576. A submit refused for both reasons sets both causes.
 
-Jobs run one at a time, in submission order. A job leaves the queue when it starts, and its mode is checked against its slot then. A COMBINE or READOUT on an empty slot, or one whose CELLS differs from the slot's, ends with a mode error: it accesses no buffer, sends nothing and posts its status at once. A COMBINE with a mode error still owes its page, which the input drops whole when it comes, so the pages after it keep their jobs. A job that passes the check runs B beats. A READOUT runs them from a counter with every LLR zero and sends CELLS cells, which equal the slot's.
+Jobs run one at a time, in submission order. A job leaves the queue when it starts, and its mode is checked against its slot then. A COMBINE or READOUT on an empty slot, or one whose CELLS differs from the slot's, ends with a mode error: it accesses no buffer, sends nothing and posts its status in the next cycle. A COMBINE with a mode error still owes its page, which the input drops whole when it comes, so the pages after it keep their jobs. A job that passes the check runs B beats. A READOUT runs them from a counter with every LLR zero and sends CELLS cells, which equal the slot's.
 
 The next job starts only after the one before it has written its last word and posted its status, so a COMBINE that follows a pass on the same slot always reads the committed sums. While a READOUT runs, a page offered on the input waits (its first beat is held) for the next START or COMBINE.
 
@@ -135,7 +137,7 @@ With NO_OUT set, a job sends nothing, so firmware can combine several passes and
 Status
 ------
 
-Every accepted job posts exactly one status word, in submission order, after it has committed or been discarded. The status FIFO holds four words. A finished job whose status finds the FIFO full waits, and the next job does not start until a STATUS read makes room. [design figure pending: the cycles from a job's last input beat, or its last READOUT beat, to its status push.]
+Every accepted job posts exactly one status word, in submission order, after it has committed or been discarded. The status FIFO holds four words. A finished job whose status finds the FIFO full waits, and the next job does not start until a STATUS read makes room. With room in the FIFO, a job's status is pushed five cycles after its last beat enters the datapath, once that beat's word is written, and a job with a mode error or one aborted in the queue posts its status in the cycle after it leaves the queue.
 
 =====  =========  ==============================================================
 bits   field      meaning
@@ -156,7 +158,7 @@ A READOUT that completes reports all four flags clear. Each status also carries 
 Abort and owed pages
 --------------------
 
-A write of 1 to ABORT bit 0 requests an abort, which the block resolves [design figure pending: cycles after the access phase]. It marks the oldest job that has not yet issued its last beat into the datapath and is not already aborted: the running job if its last beat has not been issued, and otherwise the first queued job not yet marked. With no such job the request has no effect. A job whose last beat has been issued completes normally, and its pass can commit.
+A write of 1 to ABORT bit 0 requests an abort, which the block resolves two cycles after the write's access phase, or three when the second cycle is the one in which a job starts. It marks the oldest job that has not yet issued its last beat into the datapath and is not already aborted: the running job if its last beat has not been issued, and otherwise the first queued job not yet marked. With no such job the request has no effect. A job whose last beat has been issued completes normally, and its pass can commit.
 
 An aborted job posts its status with ABORTED as soon as it is the oldest job and the status FIFO has room: a running job once the beats already in the datapath have drained, a queued job when it reaches the head of the queue. An aborted job is discarded, so an aborted START empties its slot and an aborted COMBINE leaves it unchanged. The mode check is not run on an aborted job, so its status has MODE_ERR clear.
 
@@ -221,7 +223,7 @@ COMBINE or READOUT on an empty slot                    found when the job starts
 COMBINE or READOUT with CELLS other than the slot's    as on an empty slot
 beat with no page open and no tuser                    accepted and dropped, so the tail of a page cut off by a reset never becomes the next job's page
 beat with tuser while a page is open                   closes the open page as after an early tlast and is held as the first beat of the next page
-page with no job that takes input                      its first beat is accepted and held, and s_axis_tready stays low until a START or COMBINE starts
+page with no job that takes input                      its first beat and one beat behind it are accepted and held, and s_axis_tready stays low until a START or COMBINE starts
 tlast early                                            missing LLRs read as zero, the page is combined and sent in full, LEN_ERR, the pass is discarded
 tlast late                                             beats after beat B - 1 without tuser are accepted and dropped through tlast or up to the next tuser, LEN_ERR, the pass is discarded
 abort                                                  marks the oldest job that has not issued its last beat and is not already aborted (see "Abort and owed pages")
@@ -237,7 +239,7 @@ Where requests meet
 ================================================  ==========================================================================
 meeting                                           outcome
 ================================================  ==========================================================================
-abort resolved as a job starts                    the order is free and the outcome the same: the job posts ABORTED, sends nothing, and a START or COMBINE owes its page
+abort resolved as a job starts                    the job is aborted as a running job in the cycle after its start, so a START or COMBINE loses its page whole (owed, or dropped at once if its first beat was already held in the input), and if that first beat entered the datapath in the cycle of the abort the job sends it and then the close beat
 abort resolved as a job meets its mode error      the order is free: the status reports either ABORTED or MODE_ERR, a COMBINE owes its page either way, and if MODE_ERR won the abort marks the next job
 abort resolved as a job's last beat is issued     the last beat wins: the job completes normally and the abort marks the next job
 abort resolved after the last beat was issued     the job commits or is discarded as its page decides, and the abort marks the next job
