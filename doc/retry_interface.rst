@@ -137,7 +137,7 @@ With NO_OUT set, a job sends nothing, so firmware can combine several passes and
 Status
 ------
 
-Every accepted job posts exactly one status word, in submission order, after it has committed or been discarded. The status FIFO holds four words. A finished job whose status finds the FIFO full waits, and the next job does not start until a STATUS read makes room. With room in the FIFO, a job's status is pushed five cycles after its last beat enters the datapath, once that beat's word is written, and a job with a mode error or one aborted in the queue posts its status in the cycle after it leaves the queue.
+Every accepted job posts exactly one status word, in submission order, after it has committed or been discarded. The status FIFO holds four words. A finished job whose status finds the FIFO full waits, and the next job does not start until a STATUS read makes room. With room in the FIFO, a job's status is pushed within six cycles after its last beat enters the datapath, once that beat's word is written, and a job with a mode error or one aborted in the queue posts its status in the cycle after it leaves the queue.
 
 =====  =========  ==============================================================
 bits   field      meaning
