@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan of the block was reviewed before design work by reviewers who had no part in it and worked concrete cases through it step by step. A second reading of the plan and the requirements added DR-6 and DR-7, and a review of the finished decoder's stream ports added DR-10. Each row gives the failing case found, its severity, the fix, and the test or run that covers it now.
+The decoder's plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it step by step. A second reading of the plan and the requirements added DR-6 and DR-7, and a review of the finished decoder's stream ports added DR-10. Each row gives the failing case found, its severity, the fix, and the test or run that covers it now.
 
 .. list-table::
    :header-rows: 1
@@ -82,3 +82,43 @@ The read detector's plan was reviewed the same way before its RTL was written, b
      - medium
      - A beat with tuser always closes an open page as if its tlast had come early (length error, zero fill of the rest) and opens the next page with that beat, held while no job or context is free. Only beats without tuser are dropped while waiting for tlast.
      - Top-level cases det_tlast_lost (pages with a lost tlast followed at once by the next) and det_tuser_mid (a tuser beat after 30 beats and after one beat of a page), every later page checked for tag, mode, every LLR and status.
+
+Retry engine
+------------
+
+The retry engine's plan was reviewed the same way before its RTL was written, by a reviewer who had no part in it and worked ordinary operation, limits, errors, mode changes and the budgets through it by hand. The budgets closed: 1,985 beats and 8 to 10 cycles of job turnaround against 2,001 cycles a page, provided the reader's FIFO covers its read loop and the output FIFO covers the credit loop, 4 to 6 stages of latency against 6, three fakeram7_2048x39 macros a buffer, the fixed-point ranges of c, A, O, FLIPS and MAG with exact pass-through at unit weight and gain, and the SRAM accesses of each job. The five findings below were fixed in the plan before design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-11
+     - Slot 0 holds page X with k = 3. Firmware queues START, COMBINE, COMBINE and READOUT on slot 0 for page Y, all with X's CELLS. Y's first pass ends early (or is aborted), so the START is discarded and the slot keeps X. The COMBINEs pass the mode check and add Y's passes onto X, and the READOUT sends a page whose signs mostly follow X, with every status COMMITTED.
+     - high
+     - A START that does not commit empties its slot (k = 0), so the jobs queued behind it end with a mode error. A COMBINE that fails still leaves its slot unchanged.
+     - Top-level cases retry_dr11_cut (the START's page ends early) and retry_dr11_abort (the START is aborted): the COMBINEs and the READOUT report MODE_ERR, send nothing, and SLOT0 reads empty. The sequencer's checker asserts in every test that a START which does not commit empties its slot.
+   * - DR-12
+     - J1 COMBINE slot 0 and J2 COMBINE slot 1 are queued. J1 starts and is aborted before its page's first beat transfers. A rule that drops "through tlast or the next tuser" stops at that first beat, so J1's page pairs with J2, which commits it onto slot 1, and every later page goes to the wrong job. The same rule eats a held tuser beat of the next page if J1 is aborted during its zero fill, and an aborted job that waits for a page that never comes hangs the queue.
+     - high
+     - The input knows which job owns the open page. The aborted job posts its status at once. Its open page is dropped through its tlast or up to the next tuser, a page not yet opened is counted as owed and dropped whole when it comes, and a held tuser beat belongs to the next job. The FORGIVE register clears owed pages that will never come.
+     - Top-level cases retry_dr12_before_page, retry_dr12_during_page, retry_dr12_zero_fill (the next tuser beat held during the fill) and retry_dr12_forgive (a page that never comes), each checking every later page's job, slot contents and status. The input's checker holds page pairing and the owed count in every test.
+   * - DR-13
+     - After reset every slot is empty. J1 COMBINE slot 0 finds its mode error and issues no read, so the reader FIFO never has a head. An s_axis_tready gated by that head and by output credits stays low, J1's page is never consumed, J1 posts no status and an abort cannot drain it. A CELLS mismatch and an aborted COMBINE do the same, and a pure drop also waited on m_axis backpressure.
+     - high
+     - While the input drops beats, s_axis_tready is high whatever the reader FIFO and the output credits hold. The head and credit terms gate only beats that enter the datapath.
+     - Top-level cases retry_dr13_empty_slot, retry_dr13_cells_mismatch and retry_dr13_abort, each with m_axis_tready held low while the page is dropped, and every page after them checked. The input's checker asserts in every test that a beat to drop never waits at the head.
+   * - DR-14
+     - The requirements give the decoder's input as framed by tlast only, so a source without tuser would never open a page.
+     - none
+     - No change. The decoder's interface has required the tuser start mark since DR-6 and the read detector drives it, and the engine's streams follow the same interface.
+     - The chained unit test det_chain, whose pages reach the engine from the read detector's RTL and leave it for the decoder's RTL.
+   * - DR-15
+     - With two slots, slot 0 has one pass at w = 1.0 and slot 1 one at w = 3.0, and COMBINEs for both are queued. A 16-entry gain table indexed by k and copied when each job starts cannot give both the gains they need (about 0.5 and 0.17), and the host cannot see the second job start, so one output saturates or rounds weak cells to zero.
+     - medium
+     - The output gain is a field of each job, copied at submit, and every beat carries its job's gain, NO_OUT and marks through the datapath, because the next job can start before the last beats of the one before have left it.
+     - Top-level case retry_two_slots (jobs on two slots interleaved with different weights and gains, every beat checked against the model) and the datapath's unit testbench, which changes weight and gain from job to job.
