@@ -14,6 +14,7 @@ import run_mutants
 ROOT = run_mutants.ROOT
 RTL_F = ROOT / "rtl" / "tsr.f"
 DET_RTL_F = ROOT / "rtl" / "tsr_det.f"
+RETRY_RTL_F = ROOT / "rtl" / "tsr_retry.f"
 
 # design file: unit, pool
 FILES = {
@@ -47,11 +48,22 @@ FILES = {
     "tsr_det_row_branch.v": ("det_row", "datapath"),
     "tsr_det_row_acs.v": ("det_row", "datapath"),
     "tsr_det_row_back.v": ("det_row", "datapath"),
+    "tsr_retry_apb_regs.v": ("retry_host", "control"),
+    "tsr_retry_fifo.v": ("retry_host", "control"),
+    "tsr_retry_seq.v": ("retry_seq", "control"),
+    "tsr_retry_input.v": ("retry_input", "control"),
+    "tsr_retry_reader.v": ("retry_input", "control"),
+    "tsr_retry_output.v": ("retry_output", "control"),
+    "tsr_retry_datapath.v": ("retry_datapath", "datapath"),
+    "tsr_retry_store.v": ("retry_store", "datapath"),
 }
-NOT_DRAWN = {"tsr_ram_1rw.v", "tsr_ram_1r1w.v", "tsr_top.v", "tsr_det_top.v"}
+NOT_DRAWN = {"tsr_ram_1rw.v", "tsr_ram_1r1w.v", "tsr_top.v", "tsr_det_top.v", "tsr_retry_top.v"}
 
-# The decoder and the read detector are drawn apart, each from its own file list
-DESIGNS = {"decoder": RTL_F, "detector": DET_RTL_F}
+# The decoder, the read detector and the retry engine are drawn apart, each from its own file list
+DESIGNS = {"decoder": RTL_F, "detector": DET_RTL_F, "retry": RETRY_RTL_F}
+
+# Retry engine cases of its rows, the broad random ones first
+RETRY_RANDOM = ["retry_random_s2_a", "retry_random_s1_a"]
 
 UNIT_TESTS = {
     "host": ["host"],
@@ -69,6 +81,16 @@ UNIT_TESTS = {
     "det_equalizer": ["det_top"],
     "det_stage": ["det_top"],
     "det_row": ["det_row"],
+    "retry_host": RETRY_RANDOM + ["retry_registers", "retry_err_fields", "retry_err_overflow",
+                                  "retry_err_status_full", "retry_queue_full", "retry_dr12_forgive"],
+    "retry_seq": RETRY_RANDOM + ["retry_random_s2_b", "retry_k16", "retry_err_abort",
+                                 "retry_dr13_cells_mismatch", "retry_err_empty_slot", "retry_throughput"],
+    "retry_input": ["retry_random_s2_a", "retry_random_s1_b", "retry_err_junk", "retry_err_tuser_inside",
+                    "retry_err_late_tlast", "retry_dr12_during_page", "retry_dr12_zero_fill", "retry_throughput"],
+    "retry_output": RETRY_RANDOM + ["retry_latency", "retry_throughput", "retry_no_out", "retry_dr11_abort",
+                                    "retry_reset_stalled"],
+    "retry_datapath": ["retry_dp", "retry_random_s2_a", "retry_random_s1_b", "retry_k16", "retry_cells_partial"],
+    "retry_store": RETRY_RANDOM + ["retry_access", "retry_idle", "retry_two_slots"],
 }
 
 # Pool of lines

@@ -6,6 +6,7 @@ import concurrent.futures
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -14,6 +15,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 import det_tests  # noqa: E402
+import retry_tests  # noqa: E402
 import run_tests as top_tests  # noqa: E402
 import run_units  # noqa: E402
 
@@ -22,8 +24,10 @@ BUILD = ROOT / "build" / "mutants"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 TABLE_DIRECTIVE = ".. list-table:: Mutants"
 COLUMNS = ["id", "file", "line", "old text", "new text", "test", "waiver"]
-MAX_WAIVERS = 2
 DET_PREFIX = "rtl/tsr_det_"
+RETRY_PREFIX = "rtl/tsr_retry_"
+# design, its files, most waived rows
+SHARES = [("read detector", DET_PREFIX, 2), ("retry engine", RETRY_PREFIX, 1), ("decoder", "rtl/", 2)]
 MOVE_LIMIT = 30
 TIMEOUT_S = 900
 # The equivalence proof of M36 took 5 minutes on eight cores and 11 on two
@@ -203,10 +207,58 @@ def run_det_case(name, copy, folder, args, cache_dir, gate=None):
     return ok, f"{name}: {reason}"
 
 
+# A retry engine row names its top-level cases one by one, because the whole set takes too long
+# for every row. Each case is an entry of the same shape as DET_TOP.
+def retry_entry(name):
+    return (name, None, retry_tests.FILE_LISTS, retry_tests.TOP, [], "")
+
+
+def is_retry_case(unit):
+    return unit[3] == retry_tests.TOP
+
+
+def run_retry_case(name, copy, folder, args, cache_dir, gate=None):
+    """One retry engine case against the copy: (state, reason), the state pass, fail, time-out
+    or error."""
+    out_dir = folder / name
+    out_dir.mkdir(parents=True, exist_ok=True)
+    case_dir, error = retry_tests.prepared_retry_case(name)
+    if error:
+        return "error", f"{name}: vector generator failed"
+    case = retry_tests.load_cases([name])[name]
+    slots = retry_tests.slots_of(case)
+    params = [f"-GSLOTS={slots}"]
+    if case.get("random_init") is not None:
+        if not args.random_init:
+            return "error", f"{name}: the case needs --random-init"
+        text = args.random_init.replace("{seed}", str(case["random_init"])).replace("{module}", retry_tests.DUT)
+        params += shlex.split(text)
+    if args.cache_opt:
+        # One cache folder for each SLOTS, as in the retry runner
+        slots_cache = pathlib.Path(cache_dir) / f"{retry_tests.TOP}_{slots}"
+        slots_cache.mkdir(parents=True, exist_ok=True)
+        params += [args.cache_opt, str(slots_cache)]
+
+    lists = [run_units.copy_filelist(path, str(copy)) for path in retry_tests.file_lists()]
+    files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
+    extra = params + retry_tests.plusargs_of(case, case_dir)
+    seed = str(case.get("seed", 1))
+    text = args.sim_template.replace("{files}", files).replace("{top}", retry_tests.TOP).replace("{seed}", seed)
+    command = shlex.split(text.replace("{args}", " ".join(shlex.quote(part) for part in extra)))
+
+    log = out_dir / "sim.log"
+    code, _ = top_tests.gated_run(gate, (retry_tests.TOP, slots), command, str(log), args.timeout)
+    if code is None:
+        return "time-out", name
+    ok, reason = top_tests.read_verdict(str(log), name, code, args.timeout)
+    return ("pass", "") if ok else ("fail", f"{name}: {reason}")
+
+
 def units_of(test_names):
     """The run_units entries for a row's tests, or None if one is not a unit test."""
     by_name = {unit[0]: unit for unit in run_units.UNITS}
     by_name[DET_TOP[0]] = DET_TOP
+    by_name.update({name: retry_entry(name) for name in retry_tests.load_cases([])})
     if not all(name in by_name for name in test_names):
         return None
     return [by_name[name] for name in test_names]
@@ -305,6 +357,13 @@ def run_units_on(units, copy, folder, args, cache_dir, det_names, gate):
                 else:
                     return "fail", reason
             continue
+        if is_retry_case(unit):
+            state, reason = run_retry_case(unit[0], copy, folder / "retry", args, cache_dir, gate)
+            if state == "time-out":
+                timed_out.append(reason)
+            elif state != "pass":
+                return state, reason
+            continue
         for seed in unit[4]:
             label, ok, reason = run_units.run_one(unit, seed, args.sim_template, args.filelist_opt,
                                                   folder / "units", str(copy), args.timeout,
@@ -363,6 +422,11 @@ def run_order(rows):
     return sorted(rows, key=weight)
 
 
+def share_of(row):
+    """The design a row belongs to, from its file's prefix: (name, prefix, most waivers)."""
+    return next(share for share in SHARES if row["file"].startswith(share[1]))
+
+
 def classify(row, state, detail, baseline):
     broken = [name for name in row["test"] if baseline.get(name, ("pass", ""))[0] != "pass"]
     if state == "fail" and broken:
@@ -408,9 +472,10 @@ def main():
         print(f"no mutant named {' '.join(sorted(unknown))}")
         print("mutants: 0 passed, 1 failed")
         return 1
-    # The decoder's rows and the read detector's rows each hold at most MAX_WAIVERS waivers
-    waivers = [row["id"] for row in rows if row["waiver"] and not row["file"].startswith(DET_PREFIX)]
-    det_waivers = [row["id"] for row in rows if row["waiver"] and row["file"].startswith(DET_PREFIX)]
+    waivers = {share: [] for share, _, _ in SHARES}
+    for row in rows:
+        if row["waiver"]:
+            waivers[share_of(row)[0]].append(row["id"])
     selected = [row for row in rows if not args.ids or row["id"] in args.ids]
     BUILD.mkdir(parents=True, exist_ok=True)
 
@@ -458,9 +523,10 @@ def main():
     survived = counts.get("SURVIVED", 0) + counts.get("WAIVED", 0)
     passed = killed + equivalent + counts.get("WAIVED", 0)
     failed = len(selected) - passed
-    for share, ids in (("decoder", waivers), ("read detector", det_waivers)):
-        if len(ids) > MAX_WAIVERS:
-            print(f"{len(ids)} {share} waivers ({' '.join(ids)}), at most {MAX_WAIVERS} are allowed")
+    for share, _, limit in SHARES:
+        ids = waivers[share]
+        if len(ids) > limit:
+            print(f"{len(ids)} {share} waivers ({' '.join(ids)}), at most {limit} are allowed")
             failed += 1
     print(f"{killed} killed, {equivalent} proven equivalent, {survived} survived")
     print(f"mutants: {passed} passed, {failed} failed")
@@ -473,6 +539,8 @@ def build_one(row):
     units = units_of(row["test"])
     if units is None and proof_of(row["test"]) and row["file"].startswith(DET_PREFIX):
         units = [DET_TOP]
+    if units is None and proof_of(row["test"]) and row["file"].startswith(RETRY_PREFIX):
+        units = [retry_entry(None)]
     if units is None:
         return "ERROR", f"no unit test named {' '.join(row['test'])}"
     try:
