@@ -58,6 +58,14 @@ module tsr_retry_datapath_sva (
     run_start_q <= run_start;
   end
 
+  // The testbench releases rst_n at a clock edge, where disable iff already sees it high while
+  // the sampled values are still those of reset, so every rule also asks for the sampled rst_n.
+  // A rule that compares a cycle with the one before asks for settled_q as well, because the
+  // cycle before may lie in reset.
+  logic settled_q;
+
+  always_ff @(posedge clk) settled_q <= rst_n;
+
   // Reset
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |=> !wr_en && !out_valid && !busy)
@@ -69,7 +77,7 @@ module tsr_retry_datapath_sva (
 
   // Writes: one per write beat, at its address, a fixed number of cycles after it issued
   a_write_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en == write_q[WRITE_LATENCY])
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || wr_en == write_q[WRITE_LATENCY])
   else
     $error(
         "wr_en %b, but a write beat issued %0d cycles ago is %b",
@@ -83,7 +91,8 @@ module tsr_retry_datapath_sva (
     );
 
   a_write_addr :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_en |-> wr_addr == addr_q[WRITE_LATENCY])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && wr_en |-> wr_addr == addr_q[WRITE_LATENCY])
   else
     $error(
         "write to %0d, the beat issued at %0d", $sampled(wr_addr), $sampled(addr_q[WRITE_LATENCY])
@@ -91,7 +100,7 @@ module tsr_retry_datapath_sva (
 
   // Output beats: exactly the send beats, with their marks, and zero for a close beat
   a_out_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == send_q[OUT_LATENCY])
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || out_valid == send_q[OUT_LATENCY])
   else
     $error(
         "out_valid %b, but a send beat issued %0d cycles ago is %b",
@@ -106,7 +115,7 @@ module tsr_retry_datapath_sva (
 
   a_out_marks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid |-> out_first == first_q[OUT_LATENCY] && out_last == last_q[OUT_LATENCY])
+      rst_n && out_valid |-> out_first == first_q[OUT_LATENCY] && out_last == last_q[OUT_LATENCY])
   else
     $error(
         "output marks first %b last %b, issued as %b %b",
@@ -126,17 +135,17 @@ module tsr_retry_datapath_sva (
 
   a_close_beat_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && zero_q[OUT_LATENCY] |-> out_data == '0)
+      rst_n && out_valid && zero_q[OUT_LATENCY] |-> out_data == '0)
   else $error("close beat sent with data %h", $sampled(out_data));
 
   // Busy covers every beat still to write or send, and no more
   a_busy_covers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      valid_q[1] || valid_q[WRITE_LATENCY] || out_valid |-> busy)
+      rst_n && (valid_q[1] || valid_q[WRITE_LATENCY] || out_valid) |-> busy)
   else $error("busy low with a beat in flight");
 
   a_busy_has_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) busy |-> valid_q != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && busy |-> valid_q != '0)
   else $error("busy high with no beat issued in the last %0d cycles", OUT_LATENCY);
 
   // Results hold while no beat moves, and the sums change only for a beat or a new job
@@ -153,12 +162,13 @@ module tsr_retry_datapath_sva (
   end
 
   a_idle_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_q == '0 |-> results === results_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && settled_q && valid_q == '0 |-> results === results_q)
   else $error("datapath outputs changed with no beat in flight");
 
   a_sums_move :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sums !== sums_q |-> run_start_q || valid_q[SUMS_LATENCY])
+      rst_n && settled_q && sums !== sums_q |-> run_start_q || valid_q[SUMS_LATENCY])
   else $error("pass statistics changed with no beat to count");
 
 endmodule

@@ -5,6 +5,9 @@
 // proofs can read them too. Only the stream's temporal rules, the X checks and the covers stay
 // out of a FORMAL build. Besides the ports we bind four nets of the unit: the skid's take, the
 // open page, the opening of an owed page and the page owed by an abort.
+//
+// The testbench releases rst_n at a clock edge, where disable iff already sees it high while the
+// sampled values are still those of reset, so every rule also asks for the sampled rst_n.
 module tsr_retry_input_sva (
     input logic clk,
     input logic rst_n,
@@ -189,9 +192,9 @@ module tsr_retry_input_sva (
   always_ff @(posedge clk) begin
     settled_q <= rst_n;
     page_open_q <= rst_n && page_open;
-    open_allowed_q <= opening && !run_abort;
-    page_ends_q <= (user_close && !run_abort) || (stream_issue && (head_last || beat_is_last)) ||
-        (run_abort && page_open);
+    open_allowed_q <= rst_n && opening && !run_abort;
+    page_ends_q <= rst_n && ((user_close && !run_abort) ||
+        (stream_issue && (head_last || beat_is_last)) || (run_abort && page_open));
   end
 
   // Stream port
@@ -201,168 +204,181 @@ module tsr_retry_input_sva (
 
   a_ready_skid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !settled_q || s_axis_tready == (pending_q < 2'd2))
+      !rst_n || !settled_q || s_axis_tready == (pending_q < 2'd2))
   else $error("s_axis_tready %0d with %0d beats waiting", s_axis_tready, pending_q);
 
   a_skid_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending_q <= 2'd2 && !(accepted && left_after_take == 2'd2))
+      !rst_n || pending_q <= 2'd2 && !(accepted && left_after_take == 2'd2))
   else $error("more than two beats accepted and not taken");
 
   a_take_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) !head_take || head_present)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !head_take || head_present)
   else $error("beat taken from an empty skid");
 
   // A drop never waits on the reader or the output
   a_drop_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(head_present && !page_open && (!head_user || owed_count != '0)) || head_take)
+      !rst_n || !(head_present && !page_open && (!head_user || owed_count != '0)) || head_take)
   else $error("a beat to drop waited at the head (tuser %0d, owed %0d)", head_user, owed_count);
 
   a_owed_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      owed_open == (head_user && !page_open && owed_count != '0))
+      !rst_n || owed_open == (head_user && !page_open && owed_count != '0))
   else $error("owed page opened wrongly");
 
   // A tuser beat that no job takes stays at the head
   a_tuser_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(head_user && !page_open && owed_count == '0 && !waits) || !head_take)
+      !rst_n || !(head_user && !page_open && owed_count == '0 && !waits) || !head_take)
   else $error("tuser beat taken with no job waiting and no page owed");
 
   // Page framing
   a_page_opens :
-  assert property (@(posedge clk) disable iff (!rst_n) !page_open || page_open_q || open_allowed_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !page_open || page_open_q || open_allowed_q)
   else $error("page opened without a tuser beat for a waiting job");
 
   a_page_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) !page_open || (phase_q && !op_readout))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !page_open || (phase_q && !op_readout))
   else $error("page open without a START or COMBINE in its beat phase");
 
   a_page_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) !page_ends_q || !page_open)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !page_ends_q || !page_open)
   else $error("page still open after its last beat, tlast, a tuser beat or an abort");
 
   a_page_issue_takes :
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid && page_open) || head_take)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(issue_valid && page_open) || head_take)
   else $error("page beat issued without taking the head");
 
   a_user_close_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !user_close || !head_take)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !user_close || !head_take)
   else $error("tuser beat inside a page was not held");
 
   a_abort_drops_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(run_abort && (opening || (page_open && head_present && !user_close))) || head_take)
+      !rst_n || !(run_abort && (opening || (page_open && head_present && !user_close))) ||
+      head_take)
   else $error("aborted page's beat left at the head");
 
   // Issue bus
   a_issue_in_job :
-  assert property (@(posedge clk) disable iff (!rst_n) !issue_valid || phase_q || closing_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !issue_valid || phase_q || closing_q)
   else $error("beat issued outside a job's beat phase");
 
   a_stream_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !stream_issue || issue_llr == (pending_llr_q[0] & lanes_kept))
+      !rst_n || !stream_issue || issue_llr == (pending_llr_q[0] & lanes_kept))
   else $error("beat %0d: LLRs differ from the accepted beat", issue_addr);
 
   a_zero_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !issue_valid || stream_issue || issue_llr == '0)
+      !rst_n || !issue_valid || stream_issue || issue_llr == '0)
   else $error("beat %0d: zero fill, READOUT or close beat with LLRs", issue_addr);
 
   a_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !data_issue ||
+      !rst_n || !data_issue ||
       (issue_addr == issued_q[COUNT_W-2:0] && issued_q[COUNT_W-1] == 1'b0 && beat_exists))
   else $error("beat address %0d issued, expected %0d", issue_addr, issued_q);
 
   a_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !issue_valid || issue_first == (issue_addr == '0))
+      !rst_n || !issue_valid || issue_first == (issue_addr == '0))
   else $error("issue_first wrong on beat %0d", issue_addr);
 
   a_last :
-  assert property (@(posedge clk) disable iff (!rst_n) !data_issue || issue_last == beat_is_last)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !data_issue || issue_last == beat_is_last)
   else $error("issue_last wrong on beat %0d", issue_addr);
 
   a_last_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid && issue_last) || !last_seen_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(issue_valid && issue_last) || !last_seen_q)
   else $error("second issue_last in a job");
 
   a_last_issue :
-  assert property (@(posedge clk) disable iff (!rst_n) last_issue == (data_issue && issue_last))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || last_issue == (data_issue && issue_last))
   else $error("last_issue differs from the last data beat's issue");
 
   a_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !data_issue ||
+      !rst_n || !data_issue ||
       (issue_use_old == (op_q != `TSR_RETRY_OP_START) && issue_write == !op_readout &&
       issue_send == !no_out_q))
   else $error("beat kind wrong for op %0d", op_q);
 
   a_close_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !close_issue || (closing_q && issue_last && issue_send && !issue_use_old && !issue_write))
+      !rst_n || !close_issue ||
+      (closing_q && issue_last && issue_send && !issue_use_old && !issue_write))
   else $error("close beat wrong");
 
   a_close_due :
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid && closing_q) || issue_zero)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(issue_valid && closing_q) || issue_zero)
   else $error("data beat after an abort");
 
   a_pop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_pop == (issue_valid && issue_use_old) && (!rd_pop || rd_head_valid))
+      !rst_n || rd_pop == (issue_valid && issue_use_old) && (!rd_pop || rd_head_valid))
   else $error("reader popped wrongly");
 
   a_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) !(issue_valid && issue_send) || out_credit)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(issue_valid && issue_send) || out_credit)
   else $error("beat for the output issued without a credit");
 
   // Jobs
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run_start || (!job_q && run_op != 2'd3 && run_cells >= CELLS_W'(`TSR_RETRY_CELLS_MIN) &&
+      !rst_n || !run_start ||
+      (!job_q && run_op != 2'd3 && run_cells >= CELLS_W'(`TSR_RETRY_CELLS_MIN) &&
       run_cells <= CELLS_W'(`TSR_RETRY_CELLS_MAX)))
   else $error("run_start during a job or with op %0d and %0d cells", run_op, run_cells);
 
   a_abort_in_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) !run_abort || (phase_q && !run_start))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !run_abort || (phase_q && !run_start))
   else $error("run_abort outside a job's beat phase");
 
   a_done_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) beats_done == (ended_q && job_q))
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || beats_done == (ended_q && job_q))
   else $error("beats_done %0d, expected %0d", beats_done, ended_q);
 
   a_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(beats_done && !aborted_q) || (last_seen_q && !beat_exists))
+      !rst_n || !(beats_done && !aborted_q) || (last_seen_q && !beat_exists))
   else $error("job done after %0d beats", issued_q);
 
   a_done_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(beats_done && aborted_q) || last_seen_q == started_q)
+      !rst_n || !(beats_done && aborted_q) || last_seen_q == started_q)
   else $error("aborted job closed its output page wrongly");
 
   a_len_err :
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_len_err == (beats_done && !aborted_q && !op_readout && len_err_q))
+      !rst_n || page_len_err == (beats_done && !aborted_q && !op_readout && len_err_q))
   else $error("page_len_err %0d, expected %0d", page_len_err, len_err_q);
 
   // Owed pages
   a_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_count == owed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || owed_count == owed_q)
   else $error("owed_count %0d, expected %0d", owed_count, owed_q);
 
   a_abort_owe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_owe == (run_abort && waits && !opening))
+      !rst_n || abort_owe == (run_abort && waits && !opening))
   else $error("abort owed a page wrongly");
 
 `ifndef FORMAL
   a_source_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
+      rst_n && s_axis_tvalid && !s_axis_tready |=> s_axis_tvalid && $stable(
       s_axis_llr
   ) && $stable(
       s_axis_tlast
@@ -372,31 +388,32 @@ module tsr_retry_input_sva (
   else $error("input beat dropped or changed before it was taken");
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !$isunknown(
       {s_axis_tready, issue_valid, rd_pop, last_issue, beats_done, page_len_err, owed_count}
   ))
   else $error("unknown control output");
 
   c_owed_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) owed_open && !out_credit);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && owed_open && !out_credit);
   c_user_close :
-  cover property (@(posedge clk) disable iff (!rst_n) user_close && !run_abort);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && user_close && !run_abort);
   c_missing_tlast :
-  cover property (@(posedge clk) disable iff (!rst_n) stream_issue && beat_is_last && !head_last);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && stream_issue && beat_is_last && !head_last);
   c_abort_waiting :
-  cover property (@(posedge clk) disable iff (!rst_n) abort_owe);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && abort_owe);
   c_abort_page :
-  cover property (@(posedge clk) disable iff (!rst_n) run_abort && page_open && started_q);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && run_abort && page_open && started_q);
   c_abort_fill :
   cover property (@(posedge clk) disable iff (!rst_n)
-      run_abort && !page_open && !waits && !op_readout);
+      rst_n && run_abort && !page_open && !waits && !op_readout);
   c_close_beat :
-  cover property (@(posedge clk) disable iff (!rst_n) close_issue);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && close_issue);
   c_drop_blocked :
   cover property (@(posedge clk) disable iff (!rst_n)
-      head_take && !page_open && !rd_head_valid && !out_credit);
+      rst_n && head_take && !page_open && !rd_head_valid && !out_credit);
   c_owed_max :
-  cover property (@(posedge clk) disable iff (!rst_n) owed_count == '1 && owe_page);
+  cover property (@(posedge clk) disable iff (!rst_n) rst_n && owed_count == '1 && owe_page);
 `endif
 
 endmodule

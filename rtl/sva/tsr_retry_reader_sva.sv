@@ -57,17 +57,21 @@ module tsr_retry_reader_sva (
     end
   end
 
+  // Every rule asks for the sampled rst_n as well, because disable iff already sees rst_n high at
+  // the edge that ends the last reset cycle.
+
   // Reads: only for a job that has words left, in address order from 0, each once
   a_no_read_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> reads_left != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd_en |-> reads_left != '0)
   else $error("read with no word of the job left to read");
 
   a_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_addr == next_addr[ADDR_W-1:0])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && rd_en |-> rd_addr == next_addr[ADDR_W-1:0])
   else $error("read of address %0d, expected %0d", $sampled(rd_addr), $sampled(next_addr));
 
   a_read_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_en |-> rd_buf == run_rd_buf)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rd_en |-> rd_buf == run_rd_buf)
   else
     $error("read of buffer %0d, the job reads buffer %0d", $sampled(rd_buf), $sampled(run_rd_buf));
 
@@ -78,7 +82,7 @@ module tsr_retry_reader_sva (
   // One word a cycle while there is room for it
   a_reads_flow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      reads_left != '0 && !flush && outstanding < FIFO_DEPTH |-> rd_en)
+      rst_n && reads_left != '0 && !flush && outstanding < FIFO_DEPTH |-> rd_en)
   else
     $error(
         "reader idle with %0d words left and %0d outstanding",
@@ -92,15 +96,15 @@ module tsr_retry_reader_sva (
 
   // FIFO
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push && !flush |-> !fifo_full)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fifo_push && !flush |-> !fifo_full)
   else $error("read data pushed into a full FIFO");
 
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pop |-> head_valid)
   else $error("pop of an empty reader FIFO");
 
   a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && flush |=> !head_valid)
   else $error("reader FIFO holds a word after a flush");
 
   // Words leave in the order their reads returned them, and a flush drops them all

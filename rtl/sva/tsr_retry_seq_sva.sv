@@ -3,7 +3,8 @@
 
 // We keep our own copy of the slot table and the buffer map, updated from the outcome each job
 // should have, and a scoreboard of the popped jobs. Every property is a single expression under
-// one clock so that the formal tools can read it as it is.
+// one clock so that the formal tools can read it as it is. Each also asks for the sampled rst_n,
+// because disable iff already sees rst_n high at the edge that ends the last reset cycle.
 module tsr_retry_seq_sva #(
     parameter SLOTS = 2
 ) (
@@ -323,64 +324,66 @@ module tsr_retry_seq_sva #(
   end
 
   a_map_perm :
-  assert property (@(posedge clk) disable iff (!rst_n) map_perm)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || map_perm)
   else $error("buffer map is not a permutation of the %0d buffers", BUFS);
 
   a_map_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !first_reg || (slot_buf == buf_reg && spare == BW'(SLOTS) && slot_k == '0))
+      !rst_n || !first_reg || (slot_buf == buf_reg && spare == BW'(SLOTS) && slot_k == '0))
   else $error("slot table is not empty with the identity map after reset");
 
   a_map_swaps :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_buf == buf_reg && spare == spare_reg)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || slot_buf == buf_reg && spare == spare_reg)
   else $error("buffer map changed other than by the commit of a pass");
 
   a_table :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_k == k_reg && slot_cells == cells_reg)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || slot_k == k_reg && slot_cells == cells_reg)
   else $error("slot table differs from the outcomes of the jobs retired so far");
 
   a_k_range :
-  assert property (@(posedge clk) disable iff (!rst_n) table_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || table_ok)
   else $error("a slot holds k above 16, or k and CELLS disagree on whether it is empty");
 
   // Commits and discards, on the sequencer's own next state
   a_commit_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spare_next == spare || (status_push && ran_reg && done_reg && !dp_busy))
+      !rst_n || spare_next == spare || (status_push && ran_reg && done_reg && !dp_busy))
   else $error("buffers swapped before the pass's beats were done and the datapath drained");
 
   a_commit_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !status_push || !stat_committed || (ran_reg && !len_err_reg && !abort_seen_reg &&
+      !rst_n || !status_push || !stat_committed || (ran_reg && !len_err_reg && !abort_seen_reg &&
       op_reg != READOUT && spare_next != spare))
   else $error("committed a pass with a length error, an abort, or no pass at all");
 
   a_start_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !status_push || stat_op != START || stat_committed ||
+      !rst_n || !status_push || stat_op != START || stat_committed ||
       (slot_k_next[stat_slot*KW+:KW] == '0 && slot_cells_next[stat_slot*CW+:CW] == '0))
   else $error("START of tag %0h did not commit and left its slot full", $sampled(stat_tag));
 
   // Running job
   a_bufs_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(run_start || (ran_reg && open_reg)) || run_rd_buf != run_wr_buf)
+      !rst_n || !(run_start || (ran_reg && open_reg)) || run_rd_buf != run_wr_buf)
   else $error("running job reads and writes buffer %0d", $sampled(run_rd_buf));
 
   a_run_bufs :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run_start || (run_rd_buf == table_buf && run_wr_buf == spare_reg))
+      !rst_n || !run_start || (run_rd_buf == table_buf && run_wr_buf == spare_reg))
   else $error("job started on buffers other than its slot's and the spare");
 
   a_run_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run_start || (run_op == op_reg && run_cells == job_cells_reg &&
+      !rst_n || !run_start || (run_op == op_reg && run_cells == job_cells_reg &&
       run_weight == job_weight_reg && run_gain == job_gain_reg && run_no_out == job_no_out_reg))
   else $error("run fields differ from the popped job");
 
   a_run_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_reg || run_start || (run_op == held_op_reg && run_cells == held_cells_reg &&
+      !rst_n || first_reg || run_start || (run_op == held_op_reg && run_cells == held_cells_reg &&
       run_weight == held_weight_reg && run_gain == held_gain_reg &&
       run_no_out == held_no_out_reg && run_rd_buf == held_rd_buf_reg &&
       run_wr_buf == held_wr_buf_reg))
@@ -388,103 +391,111 @@ module tsr_retry_seq_sva #(
 
   a_run_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(open_reg && !ran_reg) || run_start == runnable)
+      !rst_n || !(open_reg && !ran_reg) || run_start == runnable)
   else $error("run_start %0d in the cycle after a pop", $sampled(run_start));
 
   a_run_start_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !run_start || (open_reg && !ran_reg))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !run_start || (open_reg && !ran_reg))
   else $error("run_start with no popped job, or a second one for the same job");
 
   // Abort resolution
   a_run_abort_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !run_abort || (ran_reg && !done_reg && !run_start && !last_issue && !last_seen_reg &&
+      !rst_n || !run_abort ||
+      (ran_reg && !done_reg && !run_start && !last_issue && !last_seen_reg &&
       !abort_seen_reg))
   else $error("run_abort outside the job's beats, with last_issue, or twice");
 
   a_run_abort_target :
-  assert property (@(posedge clk) disable iff (!rst_n) run_abort == target_run)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || run_abort == target_run)
   else $error("run_abort %0d against the pending request", $sampled(run_abort));
 
   a_marked :
-  assert property (@(posedge clk) disable iff (!rst_n) marked == marked_reg && marked <= job_count)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || marked == marked_reg && marked <= job_count)
   else $error("%0d queued jobs marked, expected %0d", $sampled(marked), $sampled(marked_reg));
 
   a_abort_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) !(abort_req && defer))
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !(abort_req && defer))
   else $error("abort request while the one before still waits");
 
   // Pop and status order
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_pop || job_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !job_pop || job_valid)
   else $error("pop of an empty queue");
 
   a_pop_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_pop || !open_reg || status_push)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !job_pop || !open_reg || status_push)
   else $error("pop while a job is in progress");
 
   a_pop_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(job_valid && (!open_reg || status_push)) || job_pop)
+      !rst_n || !(job_valid && (!open_reg || status_push)) || job_pop)
   else $error("a job waits in the queue while the sequencer is free");
 
   a_sb_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !job_pop || sb_count_reg < 3'(SB_DEPTH) || status_push)
+      !rst_n || !job_pop || sb_count_reg < 3'(SB_DEPTH) || status_push)
   else $error("more popped jobs without a status than the scoreboard holds");
 
   a_status_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !status_push || (sb_count_reg != '0 && stat_tag == sb_head_tag && stat_op == sb_head_op &&
+      !rst_n || !status_push ||
+      (sb_count_reg != '0 && stat_tag == sb_head_tag && stat_op == sb_head_op &&
       stat_slot == sb_head_slot))
   else $error("status of tag %0h out of pop order", $sampled(stat_tag));
 
   a_status_full :
-  assert property (@(posedge clk) disable iff (!rst_n) !status_push || !status_full)
+  assert property (@(posedge clk) disable iff (!rst_n) !rst_n || !status_push || !status_full)
   else $error("status pushed into a full FIFO");
 
   a_status_ran :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !status_push || (open_reg && (!ran_reg || (done_reg && !dp_busy)) && (ran_reg || !runnable)))
+      !rst_n || !status_push ||
+      (open_reg && (!ran_reg || (done_reg && !dp_busy)) && (ran_reg || !runnable)))
   else $error("status pushed before the job's beats were done and the datapath drained");
 
   a_status_prompt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(open_reg && !status_full && ((ran_reg && done_reg && !dp_busy) || !runnable)) ||
+      !rst_n || !(open_reg && !status_full && ((ran_reg && done_reg && !dp_busy) || !runnable)) ||
       status_push)
   else $error("finished job held back with room in the status FIFO");
 
   a_status_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !status_push || (stat_committed == want_commit && stat_len_err == want_len_err &&
+      !rst_n || !status_push || (stat_committed == want_commit && stat_len_err == want_len_err &&
       stat_mode_err == mode_err_reg && stat_aborted == want_aborted && stat_k == want_k))
   else $error("status of tag %0h has the wrong flags or k", $sampled(stat_tag));
 
   a_status_sums :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !status_push || (ran_reg && !abort_seen_reg ? (stat_flips == flips_sum &&
+      !rst_n || !status_push || (ran_reg && !abort_seen_reg ? (stat_flips == flips_sum &&
       stat_mag == mag_sum) : (stat_flips == '0 && stat_mag == '0)))
   else $error("status of tag %0h has the wrong FLIPS or MAG", $sampled(stat_tag));
 
   a_owe_page :
-  assert property (@(posedge clk) disable iff (!rst_n) owe_page == (status_push && want_owe))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || owe_page == (status_push && want_owe))
   else $error("owe_page %0d at the status of tag %0h", $sampled(owe_page), $sampled(stat_tag));
 
   // What the sequencer expects of the queue and the input
   a_job_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !job_pop || (head_op != 2'd3 && int'(head_slot) < SLOTS && head_cells >= CELLS_MIN &&
+      !rst_n || !job_pop ||
+      (head_op != 2'd3 && int'(head_slot) < SLOTS && head_cells >= CELLS_MIN &&
       head_cells <= CELLS_MAX))
   else $error("popped job with an op, slot or CELLS out of range");
 
   a_last_issue :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !last_issue || (ran_reg && !done_reg && !last_seen_reg && !abort_seen_reg))
+      !rst_n || !last_issue || (ran_reg && !done_reg && !last_seen_reg && !abort_seen_reg))
   else $error("last_issue outside a running job, twice, or after its abort");
 
   a_beats_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !beats_done || (ran_reg && !done_reg && (last_seen_reg || abort_seen_reg)))
+      !rst_n || !beats_done || (ran_reg && !done_reg && (last_seen_reg || abort_seen_reg)))
   else $error("beats_done without a run_start, twice, or before the last beat or an abort");
 
 endmodule

@@ -20,7 +20,6 @@ module tsr_retry_store_sva #(
     input [BUFS-1:0] buf_we
 );
 
-  localparam ADDR_W = `TSR_RETRY_ADDR_W;
   localparam WORD_W = `TSR_RETRY_WORD_W;
   localparam DEPTH = `TSR_RETRY_DEPTH;
 
@@ -30,7 +29,8 @@ module tsr_retry_store_sva #(
 
   // Accesses
   a_buffer_range :
-  assert property (@(posedge clk) known |-> (!rd_en || rd_buf < BUFS) && (!wr_en || wr_buf < BUFS))
+  assert property (@(posedge clk)
+      known |-> (!rd_en || 32'(rd_buf) < BUFS) && (!wr_en || 32'(wr_buf) < BUFS))
   else $error("access to buffer %0d or %0d of %0d", $sampled(rd_buf), $sampled(wr_buf), BUFS);
 
   a_one_access :
@@ -45,8 +45,8 @@ module tsr_retry_store_sva #(
     read_select  = '0;
     write_select = '0;
     for (int b = 0; b < BUFS; b++) begin
-      read_select[b]  = rd_en && rd_buf == b;
-      write_select[b] = wr_en && wr_buf == b;
+      read_select[b]  = rd_en && 32'(rd_buf) == b;
+      write_select[b] = wr_en && 32'(wr_buf) == b;
     end
   end
 
@@ -70,7 +70,9 @@ module tsr_retry_store_sva #(
   assert property (@(posedge clk) known |-> buf_we == write_select)
   else $error("write enables %b for write %b", $sampled(buf_we), $sampled(write_select));
 
-  // Reference contents, compared only where written since time zero
+  // Reference contents, compared only where written since time zero. A write still leaving the
+  // datapath in the first cycle of a reset reaches the RAM, so we take every write with a known
+  // buffer and address, in reset or not.
   logic [WORD_W-1:0] memory[BUFS*DEPTH];
   logic [BUFS*DEPTH-1:0] written;
   logic [WORD_W-1:0] read_value;
@@ -83,11 +85,11 @@ module tsr_retry_store_sva #(
 
   always @(posedge clk) begin
     read_known <= 1'b0;
-    if (known && rd_en && rd_buf < BUFS) begin
+    if (known && rd_en && 32'(rd_buf) < BUFS) begin
       read_value <= memory[rd_buf*DEPTH+rd_addr];
       read_known <= written[rd_buf*DEPTH+rd_addr];
     end
-    if (known && wr_en && wr_buf < BUFS) begin
+    if (wr_en === 1'b1 && !$isunknown({wr_buf, wr_addr}) && 32'(wr_buf) < BUFS) begin
       memory[wr_buf*DEPTH+wr_addr]  <= wr_data;
       written[wr_buf*DEPTH+wr_addr] <= 1'b1;
     end
