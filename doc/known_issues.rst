@@ -22,7 +22,7 @@ detector top at one stage           make pnr lays out the read detector's top wi
 detector one-stage top proof        the equivalence proof of the routed one-stage top has given no answer in four runs, so make pnr fails the top. The third ended after 42 minutes with neither a proof nor a difference, with s_apb_prdata open and 1,562 registers without a partner, and the fourth, started from reset as the proof suggested, ran out of its hour the same way. Each block in the layout README's detector table is proved on its own routed netlist, but the logic between the units and the configurations that only the top uses (stage 1, the z and LLR rings and the sequencer with one stage) have no proof after layout
 detector paths through from ports   in the detector, rst_n reaches s_axis_tready, irq, m_axis_tvalid and s_apb_pready through logic, and psel, penable and pwrite reach s_apb_pslverr. Such a path pays the spread of the clock tree's arrivals (221 ps in the one-stage top), and rst_n to s_axis_tready is the one-stage top's worst setup path, with 48.9 ps at WC. The full top's tree is larger, and an integrator must budget these paths
 detector gate-level checks          make gatesim runs the detector's reset test and one page (det_h63) on the synthesized netlist of the full detector, checked at the ports only. The stage LLR monitors, the stall monitor, the RAM probes and the bound checkers look inside the RTL and are left out, and no case with a block reset, a stream error or a full status FIFO runs on the netlist. No routed netlist of the detector is simulated
-detector row detector area          each row detector is about 41,500 cells, of them about 9,000 registers (a 64-entry input history and a 64-entry metric store), and the twelve make about 90% of the detector. A smaller store needs a third backward unit, which saves little
+detector row detector area          the twelve row detectors are most of the detector (460,236 cells and 94,522 registers in make synth). Each history slot keeps the sample, its marks and a one-bit page-context index, from which the taps and the weight are read. A smaller metric store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
 CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. It generates each case once, compiles each simulator testbench once and reuses one Verilator build of tb_top for the smoke set and for coverage. A run of .ci/run on a clean clone of the released tree took 1,664 s in make ci against the ten minutes aimed at, mostly in the two Verilator builds that hold the whole decoder (tb_top and the chained testbench). The times of each target are in the verification plan, section Continuous integration
 ==================================  ==============================================================
