@@ -3,7 +3,7 @@
 
 A case is a JSON object:
 
-  slots         SLOTS of the testbench build (1 or 2)
+  slots         SLOTS of the testbench build (1 to 4)
   seed          seed of the case, also passed to the simulator
   random_init   optional seed of a random register start (read by the runner)
   timeout_cycles  optional cycle watchdog (read by the runner)
@@ -31,18 +31,27 @@ A step is a string or an object with one key:
   status        pops that many statuses (1) and checks each
   drain         pops every status the block will post
   read          {"addr", "mask"}: one register read checked against the model
-  write         {"addr", "data"}: one register write
+  write         {"addr", "data", "strb"}: one register write, pstrb in hex
+                (f); a write to SUBMIT submits the staged job
   abort         an abort after a quiet, or with {"sync": false} at once, which
-                only an abort inside a held zero fill may use
+                only an abort inside a held zero fill or held READOUT may use
   forgive
   sink, stall   backpressure modes of the testbench
-  reset         {"cycles", "mid"}: a reset at a quiescent point, or with mid
-                in the middle of a page whose tail then arrives as junk
+  reset         {"cycles", "mid", "setup"}: a reset at a quiescent point, or
+                with mid in the middle of a page whose tail then arrives as
+                junk. With setup the next APB transfer sets up that many
+                cycles before the end of the reset and completes in the first
+                cycle after it, where the source offers its next beat
   wait_sent     "all", a beat count, or {"page": i, "beat": q}
   expect_out    "all" or a beat count
   pause_fill    true holds the model's zero fill, false lets it run, for an
                 abort that lands inside a long zero fill
+  hold_readout  true holds a READOUT that starts before its first beat, false
+                lets it run. Its abort lands inside it: with NO_OUT at once,
+                or with output on after a quiet with the sink held low, and
+                the page then comes under a close mark
   registers     every register read, written and read back
+  repeat        {"count", "steps"}: those steps, that many times
   idle_check, access_check, measure_throughput, measure_latency
 
 The generator runs the model alongside the script and puts a quiet command
@@ -75,6 +84,13 @@ STATE_REGISTERS = {model.REG_STATUS, model.REG_LEVEL, model.REG_IRQ_ST, 0x040, 0
 
 # Output beats the block can hold with m_axis_tready low without stalling a job
 OUTPUT_ROOM = 8
+
+# Beats of a READOUT whose abort must land inside it. The design sets the output FIFO's depth
+# (8 or more), and an unsynced abort lands some ten cycles after the submit.
+HELD_READOUT_BEATS = 64
+
+# Script commands that make APB transfers
+APB_COMMANDS = ("submit", "write", "read", "status", "abort", "forgive")
 
 DEFAULT_QUIET = 40
 
@@ -113,13 +129,33 @@ class CaseBuilder:
         self.taken = 0
         self.received = 0
         self.synced = True
-        self.counts_known = True
         self.accepted = []
+        # A reset with setup whose APB transfer has not come: script lines since, and whether the
+        # source has a beat to offer in the first cycle after it
+        self.overlap = None
 
     # Bookkeeping
 
     def output_count(self):
-        return sum(1 for beat in self.model.output if beat != model.CUT)
+        return sum(1 for beat in self.model.output if beat not in (model.CUT, model.CLOSE))
+
+    def emit(self, line):
+        """Appends a script line, minding the APB transfer owed to a reset with setup."""
+        if self.overlap is not None:
+            command = line.split()[0]
+            if command in APB_COMMANDS:
+                if not self.overlap["beat"]:
+                    raise CaseError("a reset with setup and no beat for the source to offer after it")
+                self.overlap = None
+            elif command == "send":
+                self.overlap["beat"] = True
+            else:
+                raise CaseError(f"{command} between a reset with setup and its APB transfer")
+            if self.overlap is not None:
+                self.overlap["lines"] += 1
+                if self.overlap["lines"] > self.overlap["room"]:
+                    raise CaseError("too many lines between a reset with setup and its APB transfer")
+        self.script.append(line)
 
     def unsynced(self):
         self.synced = False
@@ -132,12 +168,15 @@ class CaseBuilder:
         self.check_sink("quiet")
         if self.model.pause_fill:
             raise CaseError("quiet while the model holds a zero fill that the block runs")
+        held = self.model.held_readout()
+        if held is not None and (held.job.no_out or self.sink_mode != 0):
+            raise CaseError("quiet while the model holds a READOUT that the block runs")
         # A zero fill or READOUT with NO_OUT runs a beat a cycle with no transfer to show it
-        self.script.append(f"quiet {(cycles or self.quiet_cycles) + self.model.take_silent()}")
+        self.emit(f"quiet {(cycles or self.quiet_cycles) + self.model.take_silent()}")
         self.synced = True
         self.popped = self.model.next_seq - 1 - len(self.model.queue)
         self.taken = len(self.model.transferred)
-        if self.sink_mode != 0 and self.counts_known:
+        if self.sink_mode != 0:
             self.received = self.output_count()
 
     def sync(self):
@@ -152,16 +191,21 @@ class CaseBuilder:
         if tag is None:
             self.tag = (self.tag + 1) & 0xFF
             tag = self.tag
+        return self.submit_write(lambda: self.model.submit(op, slot, w, g, cells, no_out, tag),
+                                 lambda error: f"submit {op} {slot} {w} {g} {cells} {int(bool(no_out))} {tag} {error}")
+
+    def submit_write(self, action, line):
+        """A submit, by the submit command or a SUBMIT write; returns its pslverr."""
         # The queue's fill lies between the model's (everything done) and the jobs not known to have left
         lower = len(self.model.queue)
         upper = sum(1 for seq in self.accepted if seq > self.popped)
         if lower < model.JOBS <= upper:
             self.sync()
         seq = self.model.next_seq
-        error = self.model.submit(op, slot, w, g, cells, no_out, tag)
+        error = action()
         if not error:
             self.accepted.append(seq)
-        self.script.append(f"submit {op} {slot} {w} {g} {cells} {int(bool(no_out))} {tag} {error}")
+        self.emit(line(error))
         if not error:
             self.unsynced()
         return error
@@ -171,20 +215,22 @@ class CaseBuilder:
         if (addr & 0xFFC) in STATE_REGISTERS:
             self.sync()
         data, error = self.model.read(addr)
-        self.script.append(f"read {addr:03x} {data & mask:08x} {mask:08x} {error}")
+        self.emit(f"read {addr:03x} {data & mask:08x} {mask:08x} {error}")
         if (addr & 0xFFC) == model.REG_STATUS and data:
             self.unsynced()
         return data
 
-    def write(self, addr, data):
+    def write(self, addr, data, strb=0xF):
         addr = register_address(addr)
         word = addr & 0xFFC
+        strobe = "" if strb == 0xF else f" {strb:x}"
         if word == model.REG_SUBMIT:
-            raise CaseError("submit through the submit step")
+            return self.submit_write(lambda: self.model.write(addr, data, strb),
+                                     lambda error: f"write {addr:03x} {data & 0xFFFFFFFF:08x} {error}{strobe}")
         if word in (model.REG_ABORT, model.REG_FORGIVE, model.REG_IRQ_ST):
             self.sync()
-        error = self.model.write(addr, data)
-        self.script.append(f"write {addr:03x} {data & 0xFFFFFFFF:08x} {error}")
+        error = self.model.write(addr, data, strb)
+        self.emit(f"write {addr:03x} {data & 0xFFFFFFFF:08x} {error}{strobe}")
         if word in (model.REG_ABORT, model.REG_FORGIVE):
             self.unsynced()
         return error
@@ -194,7 +240,7 @@ class CaseBuilder:
         if not self.model.statuses:
             raise CaseError("status: the block has no status to post")
         word, flips, mag = self.model.read_status()
-        self.script.append(f"status {word:08x} {flips} {mag}")
+        self.emit(f"status {word:08x} {flips} {mag}")
         self.popped = max(self.popped, self.model.last_popped)
         # A job that has posted has taken its page, and the block every beat before it
         owned = [index for index, owner in enumerate(self.model.transferred)
@@ -213,16 +259,22 @@ class CaseBuilder:
     def abort(self, sync=True):
         if sync:
             self.sync()
-        elif not self.model.pause_fill:
-            raise CaseError("an abort without quiet lands at a known place only inside a held zero fill")
+        elif not self.model.pause_fill and self.model.held_readout() is None:
+            raise CaseError("an abort without quiet lands at a known place only inside a held zero fill "
+                            "or READOUT")
+        held = self.model.held_readout()
+        if held is not None and held.beats < HELD_READOUT_BEATS:
+            raise CaseError(f"an abort inside a READOUT of {held.beats} beats, fewer than {HELD_READOUT_BEATS}")
+        if held is not None and not held.job.no_out and self.sink_mode != 0:
+            raise CaseError("an abort inside a READOUT with output on needs the sink held low")
         self.model.abort()
-        self.script.append("abort")
+        self.emit("abort")
         self.unsynced()
 
     def forgive(self):
         self.sync()
         self.model.forgive()
-        self.script.append("forgive")
+        self.emit("forgive")
         self.unsynced()
 
     # Streams
@@ -232,11 +284,11 @@ class CaseBuilder:
         if mode == 0 and self.sink_mode != 0:
             self.received = min(self.received, self.output_count())
         self.sink_mode = mode
-        self.script.append(f"sink {mode}")
+        self.emit(f"sink {mode}")
 
     def stall(self, mode):
         self.stall_mode = int(mode)
-        self.script.append(f"stall {self.stall_mode}")
+        self.emit(f"stall {self.stall_mode}")
 
     def page(self, cells=None, data="random", seed=None, llr=None, early=0, late=0, lost=False, cut=None, junk=0,
              garbage=True, send=None):
@@ -284,7 +336,7 @@ class CaseBuilder:
     def send_to(self, end):
         if end <= self.handed:
             return
-        self.script.append(f"send {self.handed} {end - self.handed}")
+        self.emit(f"send {self.handed} {end - self.handed}")
         self.model.offer(self.stream[self.handed:end])
         self.handed = end
         self.unsynced()
@@ -293,56 +345,72 @@ class CaseBuilder:
         self.send_to(len(self.stream))
 
     def wait_sent(self, target="all"):
-        if not self.counts_known:
-            raise CaseError("wait_sent after a reset in the middle of a page")
+        """Waits until that many beats of the stream have left the source, taken or abandoned at a reset.
+
+        After a reset in mid-page it is not known whether the beat on offer was taken, but the count
+        of beats that have left is.
+        """
+        gone = len(self.model.transferred) + self.abandoned
         if target == "all":
-            count = len(self.model.transferred)
+            count = gone
         elif isinstance(target, dict):
             page = self.pages[int(target["page"])]
-            count = page["first"] + int(target.get("beat", 0)) + 1 - self.abandoned
+            count = page["first"] + int(target.get("beat", 0)) + 1
         else:
             count = int(target)
-        if count > len(self.model.transferred):
-            raise CaseError(f"wait_sent {count}: the block takes only {len(self.model.transferred)} beats")
-        self.script.append(f"wait_sent {count}")
+        if count > gone:
+            raise CaseError(f"wait_sent {count}: only {gone} beats leave the source")
+        self.emit(f"wait_sent {count}")
         self.taken = max(self.taken, count)
-        owners = [owner for owner in self.model.transferred[:count] if owner is not None]
+        owners = [owner for owner in self.model.transferred[:count - self.abandoned] if owner is not None]
         if owners:
             # A job whose page has begun has left the queue, and every job before it
             self.popped = max(self.popped, max(owners))
 
     def expect_out(self, target="all"):
-        if not self.counts_known:
-            raise CaseError("expect_out after a reset in the middle of a page")
+        """Waits until that many expected output beats have been received, or dropped at a reset or by a close beat."""
         count = self.output_count() if target == "all" else int(target)
         if count > self.output_count():
             raise CaseError(f"expect_out {count}: the block sends only {self.output_count()} beats")
-        self.script.append(f"expect_out {count}")
+        self.emit(f"expect_out {count}")
         self.received = max(self.received, count)
 
     def pause_fill(self, paused):
         self.model.set_pause_fill(paused)
 
-    def reset(self, cycles=4, mid=False):
+    def hold_readout(self, held):
+        self.model.set_hold_readout(held)
+
+    def reset(self, cycles=4, mid=False, setup=0):
+        cycles, setup = int(cycles), int(setup)
+        if not 0 <= setup <= cycles or cycles < 1:
+            raise CaseError(f"reset of {cycles} cycles with setup {setup}")
         if mid:
             if self.model.pending or self.model.in_state == "held":
                 raise CaseError("a reset in mid-traffic while the model holds or waits on beats")
             if any(user for user, _, _ in self.stream[self.taken:self.handed]):
                 raise CaseError("a reset in mid-traffic with a page start that the block may not have taken")
             self.model.reset(abandon=False)
-            self.counts_known = False
         else:
             # A source holds a beat once offered, so at a quiescent point it offers the next pending
             # one. The input may hold the beat behind a held page start as well, so that beat and the
             # one after it must carry no tuser: either can be the one abandoned.
             self.sync()
             abandon = bool(self.model.pending)
+            # The source's next beat, if any, is on offer when the reset ends. Behind a held page
+            # start the first pending beat may sit in the input.
+            offered = len(self.model.pending) > (2 if self.model.in_state == "held" else 1)
             if self.model.in_state == "held" and any(beat[0] for beat in list(self.model.pending)[:2]):
                 raise CaseError("a reset behind a held page start needs two beats without tuser next")
             self.model.reset(abandon=abandon)
             if abandon:
                 self.abandoned += 1
-        self.script.append(f"reset {int(cycles)}")
+        if setup:
+            self.emit(f"reset {cycles} {setup}")
+            # Every line before the transfer takes the host a cycle of the reset
+            self.overlap = {"lines": 0, "room": cycles - setup, "beat": mid or offered}
+        else:
+            self.emit(f"reset {cycles}")
         self.popped = self.model.next_seq - 1
         self.accepted = []
         self.unsynced()
@@ -351,20 +419,20 @@ class CaseBuilder:
 
     def idle_check(self, cycles=10000):
         self.sync()
-        self.script.append(f"idle_check {int(cycles)}")
+        self.emit(f"idle_check {int(cycles)}")
 
     def access_check(self):
         self.sync()
         reads, writes, exact = self.model.take_accesses()
         if not exact:
             raise CaseError("access_check after an abort or reset of a running job")
-        self.script.append(f"access_check {reads} {writes}")
+        self.emit(f"access_check {reads} {writes}")
 
     def measure_throughput(self, pages):
-        self.script.append(f"measure_throughput {int(pages)}")
+        self.emit(f"measure_throughput {int(pages)}")
 
     def measure_latency(self):
-        self.script.append("measure_latency")
+        self.emit("measure_latency")
 
     # Register sweep
 
@@ -424,7 +492,7 @@ class CaseBuilder:
         elif name == "read":
             self.read(args["addr"], int(str(args.get("mask", "ffffffff")), 16))
         elif name == "write":
-            self.write(args["addr"], int(str(args["data"]), 16))
+            self.write(args["addr"], int(str(args["data"]), 16), int(str(args.get("strb", "f")), 16))
         elif name == "abort":
             self.abort(args.get("sync", True))
         elif name == "forgive":
@@ -434,15 +502,21 @@ class CaseBuilder:
         elif name == "stall":
             self.stall(value)
         elif name == "reset":
-            self.reset(args.get("cycles", 4), args.get("mid", False))
+            self.reset(args.get("cycles", 4), args.get("mid", False), args.get("setup", 0))
         elif name == "wait_sent":
             self.wait_sent("all" if value is None else value)
         elif name == "expect_out":
             self.expect_out("all" if value is None else value)
         elif name == "pause_fill":
             self.pause_fill(bool(value))
+        elif name == "hold_readout":
+            self.hold_readout(bool(value))
         elif name == "registers":
             self.registers()
+        elif name == "repeat":
+            for _ in range(int(args["count"])):
+                for inner in args["steps"]:
+                    self.run_step(inner)
         elif name == "idle_check":
             self.idle_check(value or 10000)
         elif name == "access_check":
@@ -464,8 +538,8 @@ class CaseBuilder:
                 handle.write(f"{user} {last} {data & model.BEAT_MASK:016x}\n")
         with open(os.path.join(out_dir, "expect.hex"), "w") as handle:
             for beat in self.model.output:
-                if beat == model.CUT:
-                    handle.write("cut\n")
+                if beat in (model.CUT, model.CLOSE):
+                    handle.write(beat + "\n")
                 else:
                     handle.write(f"{beat[0]} {beat[1]} {beat[2]:016x}\n")
 
@@ -595,6 +669,8 @@ def build_case(case):
             builder.run_step(step)
         except (CaseError, KeyError, TypeError, ValueError) as error:
             raise CaseError(f"step {number} {json.dumps(step)}: {error}") from error
+    if builder.overlap is not None:
+        raise CaseError("a reset with setup and no APB transfer after it")
     return builder
 
 

@@ -7,6 +7,7 @@ import sys
 from fractions import Fraction
 
 import numpy as np
+import pytest
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -479,6 +480,50 @@ def test_abort_without_target_and_second_abort():
     assert [flags(w) for w, _, _ in words] == [{"ABORTED"}, {"ABORTED"}]
 
 
+def test_readout_aborted_while_it_runs():
+    block = model.RetryModel(1)
+    values = random_llr(1536, 7)
+    run_pass(block, START, 0, values, no_out=1, tag=1)
+    block.set_hold_readout(True)
+    block.submit(READOUT, 0, 16, 64, 1536, 1, 2)
+    assert block.held_readout() is not None
+    block.abort()
+    block.submit(READOUT, 0, 16, 64, 1536, 0, 3)
+    block.abort()
+    # With output on the page comes under a close mark, all of it
+    assert block.output[0] == model.CLOSE and len(block.output) == 1 + 128
+    assert [beat[:2] for beat in block.output[1:]] == [(int(q == 0), int(q == 127)) for q in range(128)]
+    assert np.array_equal(out_cells(block.output[1:], 1536), model.output(2 * values, 64))
+    block.set_hold_readout(False)
+    words = statuses(block)
+    assert [flags(w) for w, _, _ in words] == [{"COMMITTED"}, {"ABORTED"}, {"ABORTED"}]
+    assert [w[1:] for w in words[1:]] == [(0, 0), (0, 0)] and k_of(words[2][0]) == 1
+    assert block.slot_word(0) == 1 | 1536 << 16 and block.owed == 0
+
+
+def test_held_readout_runs_when_let_go():
+    block = model.RetryModel(1)
+    run_pass(block, START, 0, random_llr(24, 8), no_out=1, tag=1)
+    block.set_hold_readout(True)
+    block.submit(READOUT, 0, 16, 128, 24, 0, 2)
+    assert block.output == [] and block.held_readout() is not None
+    block.set_hold_readout(False)
+    assert len(block.output) == 2 and [flags(w) for w, _, _ in statuses(block)] == [{"COMMITTED"}, set()]
+
+
+def test_owed_count_saturates():
+    block = model.RetryModel(1)
+    for tag in range(300):
+        assert block.submit(COMBINE, 0, 16, 128, 24, 1, tag & 0xFF) == 0
+        word, _, _ = block.read_status()
+        assert flags(word) == {"MODE_ERR"}
+        assert block.owed == min(tag + 1, model.OWED_MAX)
+    block.offer(page(random_llr(24, 1)))
+    assert block.owed == model.OWED_MAX - 1 and not block.pending
+    block.forgive()
+    assert block.level() == 0
+
+
 # Registers and reset
 
 def test_register_reset_values_and_access():
@@ -589,6 +634,60 @@ def test_generator_submits_beyond_the_queue_need_quiet_only_when_unsure():
     assert quiets() == 1
     assert builder.submit("START", 0, cells=12, no_out=1) == 0
     assert quiets() == 2
+
+
+def test_submit_and_strobes():
+    block = model.RetryModel(2)
+    block.write(model.REG_JOB_CTRL, 0xFFFFFF11, strb=0x1)
+    block.write(model.REG_JOB_CELLS, 0x00000018, strb=0x1)
+    block.write(model.REG_JOB_CELLS, 0x00000000, strb=0x2)
+    assert block.read(model.REG_JOB_CTRL)[0] == 0x11 and block.read(model.REG_JOB_CELLS)[0] == 24
+    block.write(model.REG_JOB_CTRL, 0x00000000, strb=0x1)
+    # SUBMIT takes the staged job whatever the strobes hold
+    assert block.write(model.REG_SUBMIT, 0x5A, strb=0x0) == 0
+    assert block.run.job.tag == 0x5A and block.run.job.slot == 0 and block.run.job.cells == 24
+
+
+def test_generator_writes_strobes_and_staged_submits():
+    builder = gen.CaseBuilder(2, seed=1)
+    builder.write("JOB_CELLS", 0x18, strb=0x1)
+    builder.write("JOB_CELLS", 0x00, strb=0x2)
+    assert builder.write("SUBMIT", 0x33, strb=0x0) == 0
+    assert builder.script[-3:] == ["write 010 00000018 0 1", "write 010 00000000 0 2", "write 014 00000033 0 0"]
+    assert builder.accepted == [0]
+
+
+def test_generator_reset_with_setup():
+    builder = gen.CaseBuilder(1, seed=1)
+    builder.reset(cycles=3, setup=2)
+    builder.page(cells=24)
+    builder.read("ID")
+    assert builder.script[-3:] == ["reset 3 2", "send 0 2", "read 000 54534331 ffffffff 0"]
+    builder.reset(cycles=3, setup=2)
+    with pytest.raises(gen.CaseError):
+        builder.read("ID")
+    builder = gen.CaseBuilder(1, seed=1)
+    builder.reset(cycles=2, setup=2)
+    with pytest.raises(gen.CaseError):
+        builder.page(cells=24)
+    builder = gen.CaseBuilder(1, seed=1)
+    builder.reset(cycles=2, setup=1)
+    with pytest.raises(gen.CaseError):
+        builder.read("LEVEL")
+
+
+def test_generator_counts_beats_gone_after_a_reset_in_mid_page():
+    builder = gen.CaseBuilder(1, seed=1)
+    builder.submit("START", 0, cells=240)
+    builder.page(cells=240)
+    builder.wait_sent({"page": 0, "beat": 5})
+    builder.reset(cycles=2, mid=True)
+    builder.submit("START", 0, cells=24)
+    builder.page(cells=24)
+    builder.wait_sent("all")
+    builder.expect_out("all")
+    assert builder.script[-2:] == ["wait_sent 22", "expect_out 22"]
+    assert builder.model.output.count(model.CUT) == 1
 
 
 def test_every_case_builds():

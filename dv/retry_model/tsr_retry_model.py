@@ -78,8 +78,10 @@ IRQ_STICKY = IRQ_SUBMIT_OVF | IRQ_LEN_ERR | IRQ_MODE_ERR
 BEAT_MASK = (1 << 64) - 1
 LANE_SHIFTS = np.arange(LANES, dtype=np.uint64) * np.uint64(LLR_W)
 
-# Marks the place of a reset in the output list
+# Marks the place of a reset in the output list, and a page that an abort may end early with a
+# close beat after any of its beats
 CUT = "cut"
+CLOSE = "close"
 
 
 # Cell arithmetic
@@ -276,6 +278,7 @@ class RetryModel:
         self.in_state = "idle"
         self.held = None
         self.pause_fill = False
+        self.hold_readout = False
 
     def reset(self, abandon=False):
         """rst_n low and high again. With abandon the source drops the beat it offers."""
@@ -432,6 +435,22 @@ class RetryModel:
         self.pause_fill = bool(paused)
         self._settle()
 
+    def set_hold_readout(self, held):
+        """Holds a READOUT before its first beat, for an abort that must land inside it.
+
+        The block runs such a READOUT, so its abort lands after an unknown number of beats. With
+        output on, the page then goes to the output under a CLOSE mark.
+        """
+        self.hold_readout = bool(held)
+        self._settle()
+
+    def held_readout(self):
+        """The running READOUT that hold_readout keeps from its beats, or None."""
+        run = self.run
+        if run is not None and run.job.op == OP_READOUT and run.phase == "page" and run.q == 0:
+            return run
+        return None
+
     # The block's own work
 
     def _settle(self):
@@ -466,14 +485,19 @@ class RetryModel:
             return
         if job.op == OP_READOUT:
             run.phase = "page"
-            zeros = np.zeros((run.beats, LANES), dtype=np.int64)
-            self._issue(run, zeros, silent=True)
-            self._finish(run)
+            if not self.hold_readout:
+                self._run_readout(run)
         else:
             run.phase = "wait"
 
+    def _run_readout(self, run):
+        self._issue(run, np.zeros((run.beats, LANES), dtype=np.int64), silent=True)
+        self._finish(run)
+
     def _advance_run(self):
         run = self.run
+        if self.held_readout() is run and not self.hold_readout:
+            self._run_readout(run)
         if run.phase == "fill" and not self.pause_fill:
             self._issue(run, np.zeros((run.beats - run.q, LANES), dtype=np.int64), silent=True)
             self._finish(run)
@@ -529,7 +553,8 @@ class RetryModel:
         job = run.job
         slot = job.slot
         if job.op == OP_READOUT:
-            run.status = self._status(run, flips=run.flips, mag=run.mag)
+            run.status = self._status(run, aborted=job.aborted, flips=0 if job.aborted else run.flips,
+                                      mag=0 if job.aborted else run.mag)
         elif run.len_err or job.aborted:
             if job.op == OP_START:
                 run.effects.append(lambda: self._empty(slot))
@@ -567,6 +592,10 @@ class RetryModel:
         if job.op != OP_START:
             # The reader has read ahead by a number of words that the design chooses
             self.access_exact = False
+        if run is self.held_readout() and not job.no_out:
+            # The block has sent part of the page, as far as the output let it
+            self.output.append(CLOSE)
+            self._issue(run, np.zeros((run.beats, LANES), dtype=np.int64))
         if run.phase == "wait":
             self._owe()
         elif run.phase == "page" and job.op != OP_READOUT:

@@ -51,6 +51,12 @@ module tb_retry_host #(
   logic [3:0] irq_enable = 4'h0;
   tb_rng rng;
 
+  // The next APB transfer after a reset that it overlaps: the cycle of its setup phase, and the
+  // cycles that its access phase waits in reset
+  bit overlap_pending = 1'b0;
+  int unsigned overlap_setup_cycle = 0;
+  int unsigned overlap_waits = 0;
+
   tb_apb_master #(.NAME("host")) u_apb (.*);
 
   task automatic load(input string dir);
@@ -103,16 +109,63 @@ module tb_retry_host #(
     return 1'b1;
   endfunction
 
+  // Setup phase of the transfer that overlaps a reset, in its given cycle. The cycle count is read
+  // at a falling edge, where it no longer changes.
+  task automatic align_setup(output bit aligned);
+    aligned = overlap_pending;
+    if (!overlap_pending) return;
+    overlap_pending = 1'b0;
+    if (clk !== 1'b0) @(negedge clk);
+    if (tb_pkg::cycle > overlap_setup_cycle) begin
+      script_error($sformatf(
+                   "the transfer after the reset starts in cycle %0d, after its setup cycle %0d",
+                   tb_pkg::cycle,
+                   overlap_setup_cycle
+                   ));
+      return;
+    end
+    while (tb_pkg::cycle < overlap_setup_cycle) @(negedge clk);
+  endtask
+
+  // The overlapping transfer waits in reset and completes in the first cycle after it
+  function automatic void check_overlap(string what, int unsigned waits);
+    if (tb_pkg::cycle != reset_first_cycle || waits != overlap_waits)
+      script_error($sformatf(
+                   "%s set up in reset completed in cycle %0d after %0d wait cycles, expected cycle %0d after %0d",
+                   what,
+                   tb_pkg::cycle,
+                   waits,
+                   reset_first_cycle,
+                   overlap_waits
+                   ));
+    else
+      $display(
+          "reset: %s waited %0d cycles in reset and was taken in the first cycle after it",
+          what,
+          overlap_waits
+      );
+  endfunction
+
   // Register access with its pslverr checked
   task automatic write_register(input logic [11:0] addr, input logic [31:0] data,
-                                input logic error = 1'b0);
+                                input logic error = 1'b0, input logic [3:0] strobe = 4'hf);
     logic slverr;
-    u_apb.write(addr, data, 4'hf, slverr);
+    logic [31:0] unused;
+    int unsigned waits;
+    bit aligned;
+
+    align_setup(aligned);
+    if (u_apb.filler != null) u_apb.pprot <= 3'(u_apb.filler.next());
+    u_apb.setup(1'b1, addr, data, strobe);
+    u_apb.access(unused, slverr, waits);
+    if (aligned) check_overlap($sformatf("write of %03h", addr), waits);
+    u_apb.finish();
     if (slverr !== error)
       script_error($sformatf(
                    "write of %08h to %03h gave pslverr %b, expected %b", data, addr, slverr, error
                    ));
-    if ({addr[11:2], 2'b00} == AddrIrqEnable && slverr === 1'b0) irq_enable = data[3:0];
+    if ({addr[11:2], 2'b00} == AddrIrqEnable && slverr === 1'b0 && strobe[0])
+      irq_enable = data[3:0];
   endtask
 
   // A read of IRQ_ST also checks irq, which follows IRQ_ST and IRQ_EN in the same cycle
@@ -121,9 +174,12 @@ module tb_retry_host #(
     logic slverr;
     logic irq_seen;
     int unsigned waits;
+    bit aligned;
 
+    align_setup(aligned);
     u_apb.setup(1'b0, addr, u_apb.fill(), 4'h0);
     u_apb.access(data, slverr, waits);
+    if (aligned) check_overlap($sformatf("read of %03h", addr), waits);
     irq_seen = irq;
     u_apb.finish();
     if (slverr !== error)
@@ -192,6 +248,34 @@ module tb_retry_host #(
     block_rst_n <= 1'b1;
     @(posedge clk);
     mode_change_cycle = tb_pkg::cycle;
+  endtask
+
+  // A reset that the script runs on through: the next APB transfer has its setup phase the given
+  // number of cycles before rst_n rises (1 is the last cycle of reset). The cycle count is read at
+  // a falling edge, and rst_n falls at the rising edge after it.
+  task automatic overlapped_reset(input int unsigned cycles, input int unsigned setup);
+    @(negedge clk);
+    reset_start_edge = tb_pkg::cycle;
+    reset_release_edge = tb_pkg::cycle + cycles;
+    reset_first_cycle = reset_release_edge + 1;
+    reset_overlap = 1'b1;
+    overlap_pending = 1'b1;
+    overlap_setup_cycle = reset_first_cycle - setup;
+    overlap_waits = setup - 1;
+    irq_enable = 4'h0;
+    fork
+      begin
+        @(posedge clk);
+        block_rst_n <= 1'b0;
+        mode_change_cycle = tb_pkg::cycle;
+        note($sformatf(
+             "reset for %0d cycles, the next transfer set up %0d before its end", cycles, setup));
+        repeat (cycles) @(posedge clk);
+        block_rst_n <= 1'b1;
+        @(posedge clk);
+        mode_change_cycle = tb_pkg::cycle;
+      end
+    join_none
   endtask
 
   // Counts of the RAM probes, read after the falling edge at which the monitor judges the cycle
@@ -323,10 +407,12 @@ module tb_retry_host #(
       end
       "submit": if (arguments(command, "dddddddd", values)) submit(values);
       "write": begin
-        if (arguments(command, "hhd", values)) begin
-          if (values[0] > 12'hfff || values[1] > 32'hffff_ffff || values[2] > 1)
+        // An optional fourth field gives pstrb in hex
+        if (arguments(command, command.words.size() == 5 ? "hhdh" : "hhd", values)) begin
+          if (values.size() == 3) values.push_back(4'hf);
+          if (values[0] > 12'hfff || values[1] > 32'hffff_ffff || values[2] > 1 || values[3] > 4'hf)
             script_error("write: a field is out of range");
-          else write_register(12'(values[0]), 32'(values[1]), values[2][0]);
+          else write_register(12'(values[0]), 32'(values[1]), values[2][0], 4'(values[3]));
         end
       end
       "read": begin
@@ -360,12 +446,13 @@ module tb_retry_host #(
           end
         end
       end
+      // Beats that have left the source, taken or abandoned at a reset
       "wait_sent": begin
         if (arguments(command, "d", values)) begin
           if (values[0] > handed)
             script_error($sformatf(
                          "wait_sent %0d: only %0d beats handed to the source", values[0], handed));
-          else wait (beats_in >= values[0]);
+          else wait (beats_in + beats_abandoned >= values[0]);
         end
       end
       "quiet": begin
@@ -385,15 +472,36 @@ module tb_retry_host #(
           mode_change_cycle = tb_pkg::cycle;
         end
       end
-      "reset": if (arguments(command, "d", values)) block_reset(int'(values[0]));
-      "expect_out": if (arguments(command, "d", values)) wait (beats_out >= values[0]);
+      "reset": begin
+        // An optional second field overlaps the next APB transfer with the reset
+        if (arguments(command, command.words.size() == 3 ? "dd" : "d", values)) begin
+          if (values.size() == 1) values.push_back(0);
+          if (values[0] < 1 || values[1] > values[0])
+            script_error(
+                "reset: the reset lasts a cycle or more, and the transfer sets up inside it");
+          else if (overlap_pending)
+            script_error("reset: the transfer of the previous reset has not come");
+          else if (values[1] == 0) block_reset(int'(values[0]));
+          else overlapped_reset(int'(values[0]), int'(values[1]));
+        end
+      end
+      // Expected beats received, or dropped at a reset or by a close beat
+      "expect_out": begin
+        if (arguments(command, "d", values)) begin
+          if (values[0] > expect_beats)
+            script_error($sformatf(
+                         "expect_out %0d: expect.hex has %0d beats", values[0], expect_beats));
+          else wait (expect_beats - expect_beats_left >= values[0]);
+        end
+      end
       "idle_check": if (arguments(command, "d", values)) idle_check(int'(values[0]));
       "access_check": if (arguments(command, "dd", values)) access_check(values[0], values[1]);
       "measure_throughput":
       if (arguments(command, "d", values)) measure_throughput(int'(values[0]));
       "measure_latency": if (arguments(command, "", values)) measure_latency();
       "end": begin
-        if (arguments(command, "", values)) begin
+        if (overlap_pending) script_error("no APB transfer followed the last reset");
+        else if (arguments(command, "", values)) begin
           wait (expect_beats_left == 0);
           // Room for a stray beat after the last expected one
           repeat (64) @(posedge clk);

@@ -16,13 +16,24 @@ package tb_retry_pkg;
   int unsigned beats_in = 0;
   int unsigned beats_abandoned = 0;
 
-  // Output beats received, expected beats still to come, and the sink's backpressure mode
+  // Output beats received, expected beats in all and still to come (neither received nor dropped at
+  // a reset or by a close beat), and the sink's backpressure mode
   int unsigned beats_out = 0;
+  int unsigned expect_beats = 0;
   int unsigned expect_beats_left = 0;
   int unsigned sink_mode = 2;
 
   // Consecutive quiescent cycles, as the quiet command counts them
   int unsigned quiet_cycles = 0;
+
+  // A reset whose next APB transfer overlaps it: the cycles of the rising edges that pull rst_n low
+  // and release it (as the source reads the count at those edges), and the first cycle after the
+  // reset. The source offers its next beat in that first cycle, and the transfer must complete in
+  // it.
+  bit reset_overlap = 1'b0;
+  int unsigned reset_start_edge = 0;
+  int unsigned reset_release_edge = 0;
+  int unsigned reset_first_cycle = 0;
 
   // Cycle of the last change of either stream's mode or of a reset. The budget checks of the
   // figures hold only for a window that starts after it.

@@ -13,9 +13,11 @@ module tb_retry_sink (
   import tb_pkg::*;
   import tb_retry_pkg::*;
 
-  // Expected beats, with the cut marks of the resets
+  // Expected beats, with the cut marks of the resets and the close marks of pages that an abort
+  // may end early
   beat_t expected[$];
   bit is_cut[$];
+  bit is_close[$];
   int unsigned next_expected = 0;
   int unsigned beats_checked = 0;
   int unsigned resets_seen = 0;
@@ -42,9 +44,10 @@ module tb_retry_sink (
       line++;
       split_words(text, words);
       if (words.size() == 0) continue;
-      if (words.size() == 1 && words[0] == "cut") begin
+      if (words.size() == 1 && (words[0] == "cut" || words[0] == "close")) begin
         expected.push_back('0);
-        is_cut.push_back(1'b1);
+        is_cut.push_back(words[0] == "cut");
+        is_close.push_back(words[0] == "close");
         continue;
       end
       if (!parse_beat(words, beat)) begin
@@ -53,6 +56,8 @@ module tb_retry_sink (
       end
       expected.push_back(beat);
       is_cut.push_back(1'b0);
+      is_close.push_back(1'b0);
+      expect_beats++;
       expect_beats_left++;
     end
     $fclose(fd);
@@ -100,28 +105,50 @@ module tb_retry_sink (
     end
   end
 
-  // A reset ends the output: the rest of the expected stretch up to its cut is dropped. What came
-  // of it has been checked beat by beat, so it was a prefix.
   bit          was_running = 1'b0;
+  bit          closing = 1'b0;
+  int unsigned closing_seen = 0;
   logic        pending = 1'b0;
   beat_t       pending_beat;
   bit          shown = 1'b0;
   int unsigned reset_age = 0;
 
+  // A page under a close mark may end after any of its beats but the first with the close beat,
+  // all zero with tlast. It stands for the page's expected beats that did not come.
+  localparam beat_t CloseBeat = {1'b0, 1'b1, 64'h0};
+
+  function automatic void close_page();
+    int unsigned skipped = 0;
+    while (!expected[next_expected][64]) begin
+      next_expected++;
+      expect_beats_left--;
+      skipped++;
+    end
+    next_expected++;
+    expect_beats_left--;
+    beats_checked++;
+    closing = 1'b0;
+    $display("output page closed by the close beat after %0d of its beats, %0d not sent",
+             closing_seen, skipped + 1);
+  endfunction
+
+  // A reset ends the output: the rest of the expected stretch up to its cut is dropped. What came
+  // of it has been checked beat by beat, so it was a prefix.
   always @(posedge clk) begin
     reset_age <= rst_n ? 0 : reset_age + 1;
     if (!rst_n) begin
       if (was_running) begin
         resets_seen++;
         while (next_expected < expected.size() && !is_cut[next_expected]) begin
+          if (!is_close[next_expected]) expect_beats_left--;
           next_expected++;
-          expect_beats_left--;
         end
         if (next_expected >= expected.size())
           fail("a reset came but expect.hex has no cut left for it");
         else next_expected++;
       end
       was_running = 1'b0;
+      closing = 1'b0;
       pending <= 1'b0;
       shown = 1'b0;
       if (reset_age >= 1 && s_tvalid !== 1'b0) fail("m_axis_tvalid is not low in reset");
@@ -156,7 +183,15 @@ module tb_retry_sink (
       if (s_tvalid === 1'b1 && s_tready) begin
         shown = 1'b0;
         beats_out++;
-        if (next_expected >= expected.size() || is_cut[next_expected])
+        if (next_expected < expected.size() && is_close[next_expected]) begin
+          next_expected++;
+          closing = 1'b1;
+          closing_seen = 0;
+        end
+        if (closing && closing_seen > 0 && {s_tuser, s_tlast, s_tdata} === CloseBeat &&
+            next_expected < expected.size() && expected[next_expected] !== CloseBeat) begin
+          close_page();
+        end else if (next_expected >= expected.size() || is_cut[next_expected])
           fail($sformatf(
                "output beat %0d past the expected ones: %s",
                beats_out - 1,
@@ -176,6 +211,10 @@ module tb_retry_sink (
                      expected[next_expected]
                  )
                  ));
+          if (closing) begin
+            closing_seen++;
+            if (expected[next_expected][64]) closing = 1'b0;
+          end
           next_expected++;
           expect_beats_left--;
           beats_checked++;

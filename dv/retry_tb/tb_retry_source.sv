@@ -70,7 +70,10 @@ module tb_retry_source (
   endfunction
 
   // A reset abandons the beat on offer. The beat was not taken, and the source goes on with the
-  // next beat of its list once the reset is over.
+  // next beat of its list once the reset is over. After a reset that the next APB transfer
+  // overlaps, that beat is on offer from the first cycle after the reset, with no stall. Such a
+  // reset begins at the edge at which the script runs on, so no beat is loaded there: one that
+  // the script hands over in that time step belongs after the reset.
   always @(posedge clk) begin
     if (start) begin
       if (!rst_n) begin
@@ -79,10 +82,15 @@ module tb_retry_source (
           note($sformatf("source abandons a beat at the reset, after %0d transferred", beats_in));
         end
         m_tvalid <= 1'b0;
+        if (reset_overlap && tb_pkg::cycle == reset_release_edge && send_list.size() > 0) begin
+          {m_tuser, m_tlast, m_tdata} <= stream[send_list.pop_front()];
+          m_tvalid <= 1'b1;
+        end
       end else if (!m_tvalid || m_tready) begin
         if (m_tvalid) beats_in++;
         m_tvalid <= 1'b0;
-        if (send_list.size() > 0 && !stalls()) begin
+        if (send_list.size() > 0 && !(reset_overlap && tb_pkg::cycle == reset_start_edge) &&
+            !stalls()) begin
           {m_tuser, m_tlast, m_tdata} <= stream[send_list.pop_front()];
           m_tvalid <= 1'b1;
         end

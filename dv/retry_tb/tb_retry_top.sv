@@ -171,6 +171,55 @@ module tb_retry_top #(
   wire in_transfer = rst_n && in_tvalid && in_tready === 1'b1;
   wire out_transfer = rst_n && out_tvalid === 1'b1 && out_tready;
 
+  // The input after a reset: the beat that the source offers in the first cycle after an
+  // overlapped reset, and the first cycle in which s_axis_tready is high, which the interface
+  // specification leaves to the design
+  bit ready_watch = 1'b0;
+  int unsigned ready_cycles = 0;
+
+  always @(posedge clk) begin
+    if (start && !rst_n) begin
+      ready_watch  = 1'b1;
+      ready_cycles = 0;
+    end else if (start && ready_watch) begin
+      ready_cycles++;
+      if (reset_overlap && tb_pkg::cycle == reset_first_cycle) begin
+        if (in_tvalid !== 1'b1) fail("no input beat on offer in the first cycle after the reset");
+        else
+          $display(
+              "reset: input beat on offer in the first cycle after it, s_axis_tready %b", in_tready
+          );
+      end
+      if (in_tready === 1'b1) begin
+        $display("reset: s_axis_tready first high in cycle %0d after it", ready_cycles);
+        ready_watch = 1'b0;
+      end
+    end
+  end
+
+  // Output beats to a file (+capture_out=FILE, or +capture_out for out_rtl.txt in the case folder),
+  // with a cut line at every reset as in expect.hex
+  int capture_fd = 0;
+  bit capture_running = 1'b0;
+
+  always @(posedge clk) begin
+    if (capture_fd != 0 && start) begin
+      if (!rst_n && capture_running) $fdisplay(capture_fd, "cut");
+      if (out_transfer) $fdisplay(capture_fd, "%0d %0d %016h", out_tuser, out_tlast, out_tdata);
+      capture_running = rst_n;
+    end
+  end
+
+  task automatic open_capture();
+    string path;
+    if ($value$plusargs("capture_out=%s", path)) begin
+      if (path.len() == 0) path = {case_dir, "/out_rtl.txt"};
+    end else if ($test$plusargs("capture_out")) path = {case_dir, "/out_rtl.txt"};
+    else return;
+    capture_fd = $fopen(path, "w");
+    if (capture_fd == 0) fail({"cannot open ", path});
+  endtask
+
   // Page starts, the latency window and quiescence. A cycle is quiet when nothing moves at the
   // ports or the RAM macros and neither stream model holds back a beat of its own. The macros
   // count because a zero fill or a READOUT without output shows nowhere else.
@@ -230,6 +279,7 @@ module tb_retry_top #(
       $display("TEST FAILED %s: %s", test_name, first_error);
       $error("test %s failed with %0d errors", test_name, error_count);
     end
+    if (capture_fd != 0) $fclose(capture_fd);
     $finish;
   endtask
 
@@ -238,6 +288,7 @@ module tb_retry_top #(
     if (error_count == 0) u_source.load(case_dir);
     if (error_count == 0) u_sink.load(case_dir);
     if (error_count == 0) u_host.load(case_dir);
+    if (error_count == 0) open_capture();
     $display(
         "case %s: SLOTS %0d, seed %0d, %0d stream beats, %0d expected beats, watchdog %0d cycles",
         test_name, SLOTS, seed, stream.size(), expect_beats_left, watchdog);

@@ -5,8 +5,7 @@ At each Es/N0 point every page is read three times with independent noise. The
 engine loads the first pass into a slot, adds the other two and sends the slot
 after each pass, and the floating-point reference adds the unquantized channel
 LLRs of the same passes. Both are counted against the sent bits after one, two
-and three passes, the RTL from the output beats that the testbench captured, or
-from the expected beats that it matched one by one when it writes no capture.
+and three passes, the RTL from the output beats that the testbench captured.
 """
 
 import argparse
@@ -222,7 +221,10 @@ def read_capture(path, pages):
     jobs, words = [], []
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
-            user, last, data = line.split()
+            fields = line.split()
+            if len(fields) != 3:
+                raise RuntimeError(f"{path}: line {number} is not an output beat: {line.strip()}")
+            user, last, data = fields
             if int(user) != (len(words) == 0):
                 raise RuntimeError(f"{path}: line {number}: tuser {user} at beat {len(words)} of a page")
             words.append(int(data, 16))
@@ -248,22 +250,19 @@ def simulator_command(sim_args, folder, seed, pages):
 
 
 def run_part(sim_args, gate, name, folder, seed, pages, timeout):
-    """Simulate one case folder; returns the output LLRs, the seconds taken and where they came from, or raises."""
-    capture = os.path.join(ROOT, folder, "out_rtl.txt")
-    if os.path.exists(capture):
-        os.remove(capture)
-    command = simulator_command(sim_args, folder, seed, pages) + ["+capture_out"]
+    """Simulate one case folder; returns the output LLRs and the seconds taken, or raises."""
+    capture = os.path.join(folder, "out_rtl.txt")
+    if os.path.exists(os.path.join(ROOT, capture)):
+        os.remove(os.path.join(ROOT, capture))
+    command = simulator_command(sim_args, folder, seed, pages) + [f"+capture_out={capture}"]
     log_path = os.path.join(ROOT, folder, "sim.log")
     code, seconds = run_tests.gated_run(gate, SLOTS, command, log_path, timeout)
     passed, reason = run_tests.read_verdict(log_path, name, code, timeout)
     if not passed:
         raise RuntimeError(f"{name}: {reason} ({folder}/sim.log)")
-
-    # Without a capture the expected beats stand for the output, because the passing testbench
-    # compared every output beat with them and received all of them.
-    if os.path.exists(capture):
-        return read_capture(capture, pages), seconds, "captured"
-    return read_capture(os.path.join(ROOT, folder, "expect.hex"), pages), seconds, "expected, matched"
+    if not os.path.exists(os.path.join(ROOT, capture)):
+        raise RuntimeError(f"{name}: the testbench wrote no capture of its output ({capture})")
+    return read_capture(os.path.join(ROOT, capture), pages), seconds
 
 
 def main():
@@ -321,13 +320,13 @@ def main():
             for future in concurrent.futures.as_completed(futures):
                 index, first, name = futures[future]
                 try:
-                    pages, seconds, origin = future.result()
+                    pages, seconds = future.result()
                 except Exception as error:  # a failed part fails the figure, never drops out of it
                     print(f"FAIL {error}", flush=True)
                     ok = False
                     continue
                 rtl[index][first:first + len(pages)] = pages
-                print(f"ran {name} ({seconds:.0f} s, output beats {origin})", flush=True)
+                print(f"ran {name} ({seconds:.0f} s)", flush=True)
 
     # Figures
     label = "algorithm arithmetic" if args.model_only else "RTL"
