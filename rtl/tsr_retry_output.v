@@ -77,11 +77,20 @@ module tsr_retry_output (
     end
   end
 
+  // The marks are control outputs, so they are reset to be known while no beat is offered
   always @(posedge clk) begin
-    if (load) begin
+    if (!rst_n) begin
+      out_first_reg <= 1'b0;
+      out_last_reg  <= 1'b0;
+    end else if (load) begin
       out_first_reg <= load_entry[ENTRY_W-1];
       out_last_reg  <= load_entry[ENTRY_W-2];
-      out_data_reg  <= load_entry[LLR_BITS-1:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      out_data_reg <= load_entry[LLR_BITS-1:0];
     end
   end
 
