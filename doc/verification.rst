@@ -310,3 +310,76 @@ Mutants
 The read detector's rows of "Mutants" (M31 to M54) are 24 faults drawn with ``--design detector``, 12 from each pool. A row of the row detector names its unit test (det_row), and every other row names det_top, the detector's top-level cases, which the mutant runner takes in turn against the mutated copy. ``make mutants`` runs them with the decoder's rows.
 
 In the last run of these rows 21 were killed and two are waived as equivalent at the ports (M50 and M52, each with its reason in the table). M36 sets the idle value of the APB decode's unmapped flag to one. Every access phase follows a setup phase that loads the flag, so the change cannot reach pslverr on a bus that keeps to the APB protocol. The mutant runner proves this with a SymbiYosys miter of the register block and its mutated copy under the APB protocol (dv/mutants/equiv), and counts the row as proved equivalent.
+
+Retry engine
+------------
+
+Coverage
+~~~~~~~~
+
+``make coverage`` also builds tb_retry_top with dv/cover/tsr_retry_cover.sv bound into tsr_retry_top, once for each SLOTS that a retry_* case asks for, and runs every retry_* case on the build of its SLOTS, beside the retry_dp unit test. A case runs with the plusargs and the random register start that ``dv/retry_tests.py --verilator`` gives it. The coverage builds are kept apart in build/verilator/tb_retry_top_cover, because make test-retry builds the same testbench without the cover points. The counting rules and the targets are those of the decoder, and the runner prints the retry engine's files (rtl/tsr_retry_*.v) as a separate total that must also reach 90 % of lines and 90 % of branches. ``dv/cover/run_coverage.py --retry`` runs only the retry engine's unit test and cases, in a little over a minute on eight cores, and ``--build-dir`` moves the results and the runner's own builds to another folder.
+
+A run of ``dv/cover/run_coverage.py --retry`` with all 56 retry_* cases (SLOTS from 1 to 4) and both seeds of retry_dp passed every run, reached every line and branch of the retry engine's files with the one exclusion below, and hit all 30 cover points. The chained test det_chain also runs the retry engine, so a full make coverage can only add to these counts.
+
+====================  ===============  ===============
+file                  lines            branches
+====================  ===============  ===============
+tsr_retry_apb_regs.v  102/102          65/65
+tsr_retry_datapath.v  54/54            21/21
+tsr_retry_fifo.v      12/12            8/8
+tsr_retry_input.v     70/70            45/45
+tsr_retry_output.v    18/18            9/9
+tsr_retry_reader.v    19/19            12/12
+tsr_retry_seq.v       109/109          59/59
+tsr_retry_store.v     8/8              4/4
+total                 392/392 100%     223/223 100%
+====================  ===============  ===============
+
+======================  ========  ==================================================================================
+file                    lines     reason
+======================  ========  ==================================================================================
+rtl/tsr_retry_reader.v  68-69     a job starts only after the job before it has flushed the reader and posted its status, so a start never meets a flush or a FIFO without room
+======================  ========  ==================================================================================
+
+The cover module follows each job from its pop off the queue to its status push. Jobs run one at a time, so one record is enough, and the module asserts that no job leaves the queue before the one ahead of it has pushed its status. The outcome is read from the status word when it is pushed, together with what the module saw while the job ran:
+
+- A length error is early when the job issued a zero-fill beat, that is a beat after its first with no page open in the input, and late otherwise (no tlast on beat B - 1).
+- An aborted job was aborted before its page when it never started or when run_abort found its page not yet open. A tuser beat held in the input is not an open page.
+- It was aborted during its page when run_abort came while the page was open, and during its zero fill when it came after the page had ended early and beats had been issued.
+
+Whether a page is open comes from the input's net page_open, which the input's checker binds as well. Everything else is taken from the wires between the units in tsr_retry_top. A START never fails the mode check, because an out-of-range START is refused at submit, and a READOUT takes no page. READOUT therefore has four outcomes (completed, mode error, aborted before its first beat and aborted during its beats), and the cross has 17 points rather than 21. The points of each SLOTS are generated only in the build of that SLOTS.
+
+======================================  =====================================================================  ==============================================
+point                                   event                                                                  hit by
+======================================  =====================================================================  ==============================================
+cov_start_committed                     a START commits                                                        retry_passthrough
+cov_start_len_early                     a START's page ends early, by tlast or by a tuser beat                 retry_err_early_tlast, retry_err_tuser_inside
+cov_start_len_late                      a START's page has no tlast on beat B - 1                              retry_err_late_tlast, retry_err_missing_tlast
+cov_start_abort_before_page             a START is aborted in the queue or while it waits for its page         retry_dr11_abort, retry_err_abort
+cov_start_abort_in_page                 a START is aborted with its page open                                  retry_outcomes_s1, retry_outcomes_s2
+cov_start_abort_in_fill                 a START is aborted during its zero fill                                retry_outcomes_s1, retry_outcomes_s2
+cov_combine_committed                   a COMBINE commits                                                      retry_two_slots, retry_throughput
+cov_combine_len_early                   a COMBINE's page ends early                                            retry_err_early_tlast, retry_err_tuser_inside
+cov_combine_len_late                    a COMBINE's page has no tlast on beat B - 1                            retry_err_late_tlast, retry_outcomes_s1
+cov_combine_mode_error                  a COMBINE fails the mode check                                         retry_dr13_empty_slot, retry_dr13_cells_mismatch
+cov_combine_abort_before_page           a COMBINE is aborted in the queue or while it waits for its page       retry_dr12_before_page, retry_dr13_abort
+cov_combine_abort_in_page               a COMBINE is aborted with its page open                                retry_dr12_during_page, retry_err_abort
+cov_combine_abort_in_fill               a COMBINE is aborted during its zero fill                              retry_dr12_zero_fill, retry_outcomes_s1
+cov_readout_done                        a READOUT completes                                                    retry_combine_readout
+cov_readout_mode_error                  a READOUT fails the mode check                                         retry_err_empty_slot, retry_err_cells_mismatch
+cov_readout_abort_before_beats          a READOUT is aborted before its first beat                             retry_outcomes_s1, retry_outcomes_s2
+cov_readout_abort_in_beats              a READOUT is aborted after its first beat                              retry_outcomes_s1, retry_outcomes_s2
+cov_owed_forgiven                       a FORGIVE write finds pages owed                                       retry_dr12_forgive
+cov_owed_at_max                         the owed count stands at 255                                           retry_owed_saturate
+cov_k_reaches_16                        a COMBINE commits on a slot with k = 15                                retry_k16
+cov_k_stays_16                          a COMBINE commits on a slot with k = 16                                retry_k16
+cov_status_full                         the status FIFO is full                                                retry_err_status_full
+cov_status_full_job_waits               a job has issued its beats and waits for room in the status FIFO       retry_err_status_full, retry_queue_full
+cov_slots_1_commit                      a commit at SLOTS = 1                                                  retry_k16, retry_random_s1_a
+cov_slots_2_top_slot_commit,            a commit on slot 1 at SLOTS = 2, and both slots holding a page         retry_two_slots
+cov_slots_2_all_held
+cov_slots_3_top_slot_commit,            the same for slot 2 at SLOTS = 3                                       retry_slots3
+cov_slots_3_all_held
+cov_slots_4_top_slot_commit,            the same for slot 3 at SLOTS = 4                                       retry_slots4
+cov_slots_4_all_held
+======================================  =====================================================================  ==============================================

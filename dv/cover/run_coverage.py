@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Runs the unit testbenches and the top-level cases of the decoder and the read detector with Verilator
-coverage and checks the figures."""
+"""Runs the unit testbenches and the top-level cases of the decoder, the read detector and the retry
+engine with Verilator coverage and checks the figures."""
 
 import argparse
 import concurrent.futures
@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
 
 import det_tests  # noqa: E402
+import retry_tests  # noqa: E402
 import run_tests  # noqa: E402
 import run_units  # noqa: E402
 
@@ -22,7 +23,8 @@ BUILD = ROOT / "build" / "coverage"
 VERILATOR_BUILDS = os.path.join("build", "verilator")
 COVER_SOURCE = run_tests.COVER_SOURCE
 DET_COVER_SOURCE = "dv/cover/tsr_det_cover.sv"
-COVER_SOURCES = [COVER_SOURCE, DET_COVER_SOURCE]
+RETRY_COVER_SOURCE = "dv/cover/tsr_retry_cover.sv"
+COVER_SOURCES = [COVER_SOURCE, DET_COVER_SOURCE, RETRY_COVER_SOURCE]
 EXCLUSIONS = ROOT / "dv" / "cover" / "exclusions.txt"
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
@@ -59,26 +61,48 @@ def build_det_top(jobs):
                               os.path.join(VERILATOR_BUILDS, det_tests.TOP), str(unit_binary(det_tests.TOP)), jobs)
 
 
-def build_list(engine_counts, units, jobs):
+def retry_build(slots):
+    """Key of the tb_retry_top build for one SLOTS, in the build list and the runs."""
+    return f"{retry_tests.TOP}_{slots}"
+
+
+def retry_binary(slots):
+    return ROOT / VERILATOR_BUILDS / "tb_retry_top_cover" / str(slots) / f"V{retry_tests.TOP}_{slots}"
+
+
+def build_retry_top(slots, jobs):
+    """tb_retry_top for one SLOTS with the retry engine's cover points bound in.
+
+    The runner of make test-retry builds the same testbench without them in a folder of its own,
+    so the two never rebuild each other's objects.
+    """
+    binary = retry_binary(slots)
+    return run_tests.verilate(retry_tests.TOP, retry_tests.file_lists(), [f"-GSLOTS={slots}", RETRY_COVER_SOURCE],
+                              os.path.relpath(binary.parent, ROOT), str(binary), jobs)
+
+
+def build_list(engine_counts, units, jobs, detector=True, retry_slots=()):
     """(top, build, arguments) of every build, the longest first. Each build runs on every core.
 
     The builds that hold the whole decoder (tb_top and the chained test) take about ten minutes
-    each, tb_det_top two and a unit testbench less than one.
+    each, tb_det_top two, and tb_retry_top and a unit testbench less than one.
     """
     builds = []
     if engine_counts:
         builds.append(("tb_top", run_tests.build_verilator, (engine_counts, jobs)))
     whole = [top for top, unit in units.items() if "rtl/tsr.f" in unit[2]]
     builds += [(top, build_unit, (units[top], jobs)) for top in whole]
-    builds.append((det_tests.TOP, build_det_top, (jobs,)))
+    if detector:
+        builds.append((det_tests.TOP, build_det_top, (jobs,)))
+    builds += [(retry_build(slots), build_retry_top, (slots, jobs)) for slots in sorted(retry_slots)]
     builds += [(top, build_unit, (unit, jobs)) for top, unit in units.items() if top not in whole]
     return builds
 
 
-def build_only(engine_counts, units, jobs):
+def build_only(engine_counts, units, jobs, detector, retry_slots):
     """The builds one after another; prints one line a build and no count."""
     status = 0
-    for top, build, build_args in build_list(engine_counts, units, jobs):
+    for top, build, build_args in build_list(engine_counts, units, jobs, detector, retry_slots):
         started = time.monotonic()
         error = build(*build_args)
         print(f"{top}: {error or 'built'} ({time.monotonic() - started:.0f} s)", flush=True)
@@ -141,6 +165,30 @@ def run_det_case(name, case, error):
     return name, ok, reason
 
 
+def run_retry_case(name, case, error):
+    """One retry engine case on the build of its SLOTS, with the options of make test-retry's Verilator runs."""
+    if error:
+        return name, False, error
+    folder = BUILD / name
+    folder.mkdir(parents=True, exist_ok=True)
+    dat = folder / "coverage.dat"
+    if dat.exists():
+        dat.unlink()
+    case_dir, error = retry_tests.prepared_retry_case(name)
+    if error:
+        return name, False, error
+    seed = str(case.get("seed", 1))
+    state_seed = str(case.get("random_init", seed))
+    command = ([str(retry_binary(retry_tests.slots_of(case)))] + retry_tests.plusargs_of(case, case_dir)
+               + [f"+verilator+seed+{state_seed}", "+verilator+rand+reset+2", f"+verilator+coverage+file+{dat}"])
+    log = folder / "sim.log"
+    code, _ = run_tests.run_logged(command, str(log), timeout=TIMEOUT_S)
+    ok, reason = run_tests.read_verdict(str(log), name, code, TIMEOUT_S)
+    if ok and not dat.exists():
+        return name, False, "no coverage written"
+    return name, ok, reason
+
+
 # Coverage database
 
 def read_points(path):
@@ -179,6 +227,15 @@ def is_design_point(fields):
 
 def is_detector_file(path):
     return pathlib.Path(path).name.startswith("tsr_det_")
+
+
+def is_retry_file(path):
+    return pathlib.Path(path).name.startswith("tsr_retry_")
+
+
+# Blocks with a total of their own: name, option, files, cover source
+BLOCKS = [("read detector", "detector", is_detector_file, DET_COVER_SOURCE),
+          ("retry engine", "retry", is_retry_file, RETRY_COVER_SOURCE)]
 
 
 def load_exclusions():
@@ -255,16 +312,31 @@ def percent(hit, total):
 
 
 def main():
+    global BUILD, VERILATOR_BUILDS
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--smoke", action="store_true",
                         help="first seed of each unit and the smoke cases only")
-    parser.add_argument("--detector", action="store_true",
-                        help="the read detector's units and cases only, its files in the figures")
+    only = parser.add_mutually_exclusive_group()
+    only.add_argument("--detector", action="store_true",
+                      help="the read detector's units and cases only, its files in the figures")
+    only.add_argument("--retry", action="store_true",
+                      help="the retry engine's units and cases only, its files in the figures")
+    parser.add_argument("--build-dir",
+                        help="folder for the results and the runner's own Verilator builds (default build); "
+                             "tb_top stays where make test-top-verilator builds it")
     parser.add_argument("--build-only", action="store_true",
                         help="make the Verilator builds and run nothing, so that a later run finds them done")
     args = parser.parse_args()
+    if args.build_dir:
+        BUILD = ROOT / args.build_dir / "coverage"
+        VERILATOR_BUILDS = os.path.join(args.build_dir, "verilator")
     BUILD.mkdir(parents=True, exist_ok=True)
+
+    selected = "detector" if args.detector else "retry" if args.retry else None
+    blocks = [block for block in BLOCKS if selected in (None, block[1])]
+    with_detector = selected in (None, "detector")
+    with_retry = selected in (None, "retry")
 
     try:
         rows = load_exclusions()
@@ -273,17 +345,20 @@ def main():
         print("coverage: 0 passed, 1 failed")
         return 1
 
-    cases = {} if args.detector else run_tests.load_cases([], args.smoke)
-    det_cases = det_tests.load_cases([])
+    cases = run_tests.load_cases([], args.smoke) if selected is None else {}
+    det_cases = det_tests.load_cases([]) if with_detector else {}
+    retry_cases = retry_tests.load_cases([]) if with_retry else {}
     engine_counts = sorted({case.get("engines", run_tests.DEFAULT_ENGINES) for case in cases.values()})
     if len(engine_counts) > 1:
         print(f"cases need {len(engine_counts)} engine counts, one tb_top build is supported")
         print("coverage: 0 passed, 1 failed")
         return 1
+    retry_slots = sorted({retry_tests.slots_of(case) for case in retry_cases.values()})
 
     units = {}
+    prefix = {"detector": "det_", "retry": "retry_"}.get(selected, "")
     coverage_units = [unit for unit in run_units.UNITS if unit[0] not in FOUR_STATE_ONLY
-                      and (not args.detector or unit[0].startswith("det_"))]
+                      and unit[0].startswith(prefix)]
     for unit in coverage_units:
         units.setdefault(unit[3], unit)
 
@@ -291,20 +366,24 @@ def main():
     runs = {}
     if cases:
         runs["tb_top"] = [(run_case, name, case) for name, case in cases.items()]
-    runs[det_tests.TOP] = [(run_det_case, name, case) for name, case in det_cases.items()]
+    if with_detector:
+        runs[det_tests.TOP] = [(run_det_case, name, case) for name, case in det_cases.items()]
+    for name, case in retry_cases.items():
+        runs.setdefault(retry_build(retry_tests.slots_of(case)), []).append((run_retry_case, name, case))
     for unit in coverage_units:
         for seed in unit[4][:1] if args.smoke else unit[4]:
             runs.setdefault(unit[3], []).append((run_unit, unit, seed))
 
     if args.build_only:
-        return build_only(engine_counts, units, args.jobs)
+        return build_only(engine_counts, units, args.jobs, with_detector, retry_slots)
 
     known = set(run_tests.load_known_failures())
     results = []
     builds = {}
     with concurrent.futures.ThreadPoolExecutor(BUILDS_AT_ONCE) as builder, \
             concurrent.futures.ThreadPoolExecutor(args.jobs) as runner:
-        for top, build, build_args in build_list(engine_counts if cases else [], units, args.jobs):
+        for top, build, build_args in build_list(engine_counts if cases else [], units, args.jobs, with_detector,
+                                                 retry_slots):
             builds[builder.submit(build, *build_args)] = top
 
         # Each build's runs start as soon as it is done
@@ -353,8 +432,8 @@ def main():
 
     # Line and branch table
     files = design_coverage(merged, rows)
-    if args.detector:
-        files = {path: value for path, value in files.items() if is_detector_file(path)}
+    if selected:
+        files = {path: value for path, value in files.items() if blocks[0][2](path)}
     print()
     print(f"{'unit':<22}{'lines':>16}{'':>9}{'branches':>16}")
     line_hit = line_total = branch_hit = branch_total = 0
@@ -380,43 +459,49 @@ def main():
     branch_percent = percent(branch_hit, branch_total)
     print(f"{'total':<22}{line_hit:>7}/{line_total:<6}{line_percent:6.1f}%"
           f"{branch_hit:>10}/{branch_total:<6}{branch_percent:6.1f}%")
+    targets = [("lines", line_percent, LINE_TARGET), ("branches", branch_percent, BRANCH_TARGET)]
 
-    # The read detector's own files, against the same targets
-    det_counts = [0, 0, 0, 0]
-    for path, (lines, branches) in files.items():
-        if is_detector_file(path):
-            det_counts[0] += sum(1 for count in lines.values() if count)
-            det_counts[1] += len(lines)
-            det_counts[2] += sum(1 for count in branches.values() if count)
-            det_counts[3] += len(branches)
-    det_line_percent = percent(det_counts[0], det_counts[1])
-    det_branch_percent = percent(det_counts[2], det_counts[3])
-    print(f"{'read detector':<22}{det_counts[0]:>7}/{det_counts[1]:<6}{det_line_percent:6.1f}%"
-          f"{det_counts[2]:>10}/{det_counts[3]:<6}{det_branch_percent:6.1f}%")
-    (BUILD / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
-    print(f"uncovered lines and branches: {(BUILD / 'uncovered.txt').relative_to(ROOT)}")
-
-    for row in rows:
-        if not row["used"] and (not args.detector or is_detector_file(row["file"])):
-            print(f"exclusion matches no coverage point: {row['file']} {row['low']}-{row['high']}")
+    # Each block's own files, against the same targets
+    for name, _, is_block_file, _ in blocks:
+        counts = [0, 0, 0, 0]
+        for path, (lines, branches) in files.items():
+            if is_block_file(path):
+                counts[0] += sum(1 for count in lines.values() if count)
+                counts[1] += len(lines)
+                counts[2] += sum(1 for count in branches.values() if count)
+                counts[3] += len(branches)
+        block_lines = percent(counts[0], counts[1])
+        block_branches = percent(counts[2], counts[3])
+        print(f"{name:<22}{counts[0]:>7}/{counts[1]:<6}{block_lines:6.1f}%"
+              f"{counts[2]:>10}/{counts[3]:<6}{block_branches:6.1f}%")
+        if not counts[1]:
+            print(f"FAIL {name}: none of its files is in the coverage database")
             failed += 1
-    if rows:
-        print(f"{len(rows)} exclusions applied from {EXCLUSIONS.relative_to(ROOT)}")
+        targets += [(f"{name} lines", block_lines, LINE_TARGET), (f"{name} branches", block_branches, BRANCH_TARGET)]
+    (BUILD / "uncovered.txt").write_text("\n".join(uncovered) + "\n")
+    print(f"uncovered lines and branches: {os.path.relpath(BUILD / 'uncovered.txt', ROOT)}")
 
-    for ok, name, value, target in ((line_percent >= LINE_TARGET, "lines", line_percent, LINE_TARGET),
-                                    (branch_percent >= BRANCH_TARGET, "branches", branch_percent,
-                                     BRANCH_TARGET),
-                                    (det_line_percent >= LINE_TARGET, "read detector lines", det_line_percent,
-                                     LINE_TARGET),
-                                    (det_branch_percent >= BRANCH_TARGET, "read detector branches",
-                                     det_branch_percent, BRANCH_TARGET)):
+    # Exclusions of the files reported, each with its reason
+    for row in rows:
+        if selected and not blocks[0][2](row["file"]):
+            continue
+        span = f"{row['low']}-{row['high']}" if row["high"] != row["low"] else f"{row['low']}"
+        if row["used"]:
+            print(f"excluded {row['file']} {span}: {row['reason']}")
+        else:
+            print(f"FAIL exclusion matches no coverage point: {row['file']} {span}")
+            failed += 1
+
+    for name, value, target in targets:
+        ok = value >= target
         print(f"{'PASS' if ok else 'FAIL'} {name} {value:.1f}% (target {target:.0f}%)")
         passed += ok
         failed += not ok
 
     # Cover points, with the runs that hit each
     print()
-    names = [key for key in cover_names() if not args.detector or key[0] == DET_COVER_SOURCE]
+    sources = [block[3] for block in blocks] if selected else COVER_SOURCES
+    names = [key for key in cover_names() if key[0] in sources]
     total_hits = cover_hits(merged)
     hit_by = {name: [] for name in names}
     for path in dats:
