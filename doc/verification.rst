@@ -218,9 +218,10 @@ det_row            the row detector alone, long rows back to back,     the fixed
                    every LLR                                           16 cells an exhaustive max-log search over
                                                                        every sequence of the row, written in the
                                                                        testbench
-det_chain          one encoded product-code page through the channel,  both blocks' fixed-point models
-                   the read detector and the decoder, every beat on
-                   the link between them and every output beat
+det_chain          one encoded product-code page through the channel,  the three blocks' fixed-point models
+                   the read detector, the retry engine and the
+                   decoder, every beat on both links and every
+                   output beat (see Retry engine)
 top-level cases    the whole block through its ports (dv/det_tests.py  the fixed-point model and the interface
                    with the det_* cases of dv/tests/cases)             chapter
 formal proofs      ring slot ownership and bank freedom in the         properties of the checkers
@@ -313,6 +314,40 @@ In the last run of these rows 21 were killed and two are waived as equivalent at
 
 Retry engine
 ------------
+
+The retry engine (tsr_retry_top) is checked at the same levels, with its own model, testbench and cases. Its expected values come from the bit-exact transaction model dv/retry_model/tsr_retry_model.py, written from the chapters "Retry engine interface specification" and "Retry engine algorithm", and never from the RTL.
+
+=================  ==================================================  ============================================
+level              what it checks                                      expected values
+=================  ==================================================  ============================================
+model tests        the per-cell rules, rounding and saturation,        hand-worked values, the floating-point sum,
+                   FLIPS and MAG, framing, every error row, DR-11 to   the Q function for the LLR source
+                   DR-13, status order, the LLR source and the
+                   floating-point sum
+retry_dp           the datapath alone, jobs of random and corner       the algorithm's formulas, computed again in
+                   weights, gains, LLRs and old sums, every write,     dv/retry_dp/gen_dp_vectors.py
+                   output beat, FLIPS and MAG
+det_chain          three read passes of one encoded page through the   the three blocks' fixed-point models
+                   read detector, the retry engine and the decoder
+                   (the decoder fails the first pass and decodes the
+                   sum of three), and one START passed through
+                   exactly at unit weight and gain
+top-level cases    the whole block through its ports                   the bit-exact model and the interface
+                   (dv/retry_tests.py with the retry_* cases)          chapter
+formal proofs      the ownership map, buffer access, commit rules and  properties of the checkers
+                   page pairing, at one and two slots
+mutants            that the named cases fail on each planted fault     the tests above
+coverage           lines, branches and the cover points below          the targets of the specification
+gate level         the synthesized netlist from unknown values and     the bit-exact model
+                   eight top-level cases (Gate-level simulation)
+=================  ==================================================  ============================================
+
+Top-level cases
+~~~~~~~~~~~~~~~
+
+A case is a JSON file in dv/tests/cases whose name begins with ``retry_``. It lists the jobs, pages, cuts, aborts, resets, register accesses and sink and source modes in order, and dv/retry_gen_case.py runs the same steps through the model and writes a script for the testbench, the input beats and the expected output beats. Where an outcome depends on how far the block has got, the script waits until the block is quiet, so the model and the block agree exactly. The testbench tb_retry_top plays the script through an APB host, a source with random stalls and a page buffer with backpressure that compares every output beat, checks every status word, FLIPS, MAG and register read, counts the reads and writes at every RAM macro pin, and stops at a cycle watchdog. A case can start the block from random register contents. The runner builds the testbench once for each slot count that the cases ask for, from one to four.
+
+The 56 cases cover, among others: pass-through at unit weight and gain; START, COMBINE, COMBINE and READOUT on one slot; NO_OUT passes and one READOUT; both slots with different weights and gains (DR-15); k reaching 16 and staying there; CELLS of 12, 13, 6,144, 23,814 and 24,576 and every length of a partial last beat; every row of the error table; DR-11, DR-12 and DR-13 (section "Retry engine" of the design review); a full job queue and a full status FIFO; every op against every outcome at one and two slots; the owed count at 255 and FORGIVE; byte strobes; resets in mid-pass, in mid-readout, with the output stalled, of one and two cycles in mid-page, each with an APB access and an offered beat in the first cycle after it; random job mixes at one and two slots; and three and four slots. The figure cases print the throughput of back-to-back COMBINEs of 1,985 beats (retry_throughput), the latency from an input beat to its output beat (retry_latency), the reads and writes of each op (retry_access) and the chip enables in 10,000 idle cycles (retry_idle), and each fails when its figure misses the specification's target. The same cases run in Verilator for coverage.
 
 Coverage
 ~~~~~~~~
