@@ -183,6 +183,39 @@ module tsr_retry_input_sva (
     else owed_q <= OWED_W'(owed_sum);
   end
 
+  // Pages numbered by their tuser beat at the port. The waiting job or an owed drop takes a page
+  // at the head, and it must be the oldest page not taken yet. A beat without tuser carries the
+  // number of the page the source is in.
+  logic [3:0] page_in_q;
+  logic [3:0] page_next_q;
+  logic [2:0][3:0] pending_page_q;
+  logic taken_q;
+  logic [3:0] job_page_q;
+
+  wire [3:0] port_page = s_axis_tuser ? page_in_q : page_in_q - 4'd1;
+  wire page_taken = opening || owed_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      page_in_q <= '0;
+      page_next_q <= '0;
+      taken_q <= 1'b0;
+    end else begin
+      if (accepted && s_axis_tuser) page_in_q <= page_in_q + 4'd1;
+      if (page_taken) page_next_q <= page_next_q + 4'd1;
+      for (int place = 0; place < 3; place++) begin
+        if (head_take && place < 2) pending_page_q[place] <= pending_page_q[place+1];
+        if (accepted && left_after_take == 2'(place)) pending_page_q[place] <= port_page;
+      end
+      if (run_start) begin
+        taken_q <= 1'b0;
+      end else if (opening) begin
+        taken_q <= 1'b1;
+        job_page_q <= pending_page_q[0];
+      end
+    end
+  end
+
   // Page openings and closes, checked a cycle later
   logic settled_q;
   logic page_open_q;
@@ -374,6 +407,27 @@ module tsr_retry_input_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !rst_n || abort_owe == (run_abort && waits && !opening))
   else $error("abort owed a page wrongly");
+
+  // Page pairing
+  a_take_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !page_taken || pending_page_q[0] == page_next_q)
+  else $error("page %0d taken, page %0d is next", pending_page_q[0], page_next_q);
+
+  a_beat_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(stream_issue && taken_q) || pending_page_q[0] == job_page_q)
+  else $error("beat of page %0d issued for the job of page %0d", pending_page_q[0], job_page_q);
+
+  a_beat_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(data_issue && phase_q && !op_readout) || taken_q || opening)
+  else $error("START or COMBINE beat issued before the job took its page");
+
+  a_page_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !rst_n || !(beats_done && !aborted_q && !op_readout) || taken_q)
+  else $error("START or COMBINE completed without taking a page");
 
 `ifndef FORMAL
   a_source_holds :

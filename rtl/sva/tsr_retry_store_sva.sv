@@ -17,7 +17,9 @@ module tsr_retry_store_sva #(
     input [`TSR_RETRY_WORD_W-1:0] wr_data,
 
     input [BUFS-1:0] buf_ce,
-    input [BUFS-1:0] buf_we
+    input [BUFS-1:0] buf_we,
+
+    input [`TSR_RETRY_BUF_W-1:0] spare
 );
 
   localparam WORD_W = `TSR_RETRY_WORD_W;
@@ -36,6 +38,16 @@ module tsr_retry_store_sva #(
   a_one_access :
   assert property (@(posedge clk) known && rd_en && wr_en |-> rd_buf != wr_buf)
   else $error("buffer %0d read and written in one cycle", $sampled(rd_buf));
+
+  // A pass writes only the spare of the buffer map, so no write can land in a slot's buffer after
+  // the swap that commits it, and a read never goes to the spare
+  a_write_spare :
+  assert property (@(posedge clk) known && wr_en |-> wr_buf == spare)
+  else $error("write to buffer %0d, the spare is %0d", $sampled(wr_buf), $sampled(spare));
+
+  a_read_slot :
+  assert property (@(posedge clk) known && rd_en |-> rd_buf != spare)
+  else $error("read of the spare buffer %0d", $sampled(rd_buf));
 
   // Chip enables only on the buffer addressed, and a write enable only with a write
   logic [BUFS-1:0] read_select;
@@ -115,5 +127,6 @@ bind tsr_retry_top tsr_retry_store_sva #(
     .wr_addr(u_store.wr_addr),
     .wr_data(u_store.wr_data),
     .buf_ce(u_store.buf_ce),
-    .buf_we(u_store.buf_write)
+    .buf_we(u_store.buf_write),
+    .spare(u_seq.spare_reg)
 );
