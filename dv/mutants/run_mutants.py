@@ -32,6 +32,7 @@ MOVE_LIMIT = 30
 TIMEOUT_S = 900
 # The equivalence proof of M36 took 5 minutes on eight cores and 11 on two
 PROOF_TIMEOUT_S = 3600
+EQY_JOBS = 4
 
 
 class LineGone(Exception):
@@ -267,11 +268,14 @@ def units_of(test_names):
 # Equivalence proofs
 
 def proof_of(test_names):
-    """The .sby file of a row whose test is one equivalence proof, or None."""
+    """The .sby or .eqy file of a row whose test is one equivalence proof, or None."""
     if len(test_names) != 1:
         return None
-    sby = EQUIV / f"{test_names[0]}.sby"
-    return sby if sby.exists() else None
+    for suffix in (".sby", ".eqy"):
+        proof = EQUIV / f"{test_names[0]}{suffix}"
+        if proof.exists():
+            return proof
+    return None
 
 
 def run_proof(sby, copy, folder, timeout):
@@ -292,6 +296,9 @@ def run_proof(sby, copy, folder, timeout):
         if path.suffix in (".v", ".vh"):
             (work / "mutant" / path.name).write_text(pattern.sub(r"\1_mutant", path.read_text()))
 
+    if sby.suffix == ".eqy":
+        return prove_eqy(sby, work, timeout)
+
     # The tasks run side by side, because the proof takes far longer than the cover task
     tasks = re.search(r"^\[tasks\]\n(.*?)^\[", sby.read_text(), re.MULTILINE | re.DOTALL)
     names = tasks.group(1).split() if tasks else [None]
@@ -301,6 +308,21 @@ def run_proof(sby, copy, folder, timeout):
         if outcome is not None:
             return outcome
     return "proven", f"{sby.stem} passes"
+
+
+def prove_eqy(eqy, work, timeout):
+    """A structural equivalence proof, whose partitions run on EQY_JOBS cores: (state, detail)."""
+    command = ["eqy", "-f", eqy.name, "-d", eqy.stem, "-j", str(EQY_JOBS)]
+    log = work / "eqy.log"
+    code, _ = top_tests.run_logged(command, str(log), timeout, cwd=str(work), env=dict(os.environ, TMPDIR="/tmp"))
+    if code is None:
+        return "time-out", eqy.stem
+    if code == 127 and "cannot start" in log.read_text():
+        return "error", "eqy not found"
+    status = re.search(r"DONE \((\w+), rc=\d+\)", log.read_text(errors="replace"))
+    if code != 0 or not status or status.group(1) != "PASS":
+        return "not proven", f"{eqy.stem}: {status.group(1) if status else 'no status'}"
+    return "proven", f"{eqy.stem} passes"
 
 
 def prove_task(sby, task, work, timeout):
