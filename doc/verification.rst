@@ -349,6 +349,16 @@ A case is a JSON file in dv/tests/cases whose name begins with ``retry_``. It li
 
 The 56 cases cover, among others: pass-through at unit weight and gain; START, COMBINE, COMBINE and READOUT on one slot; NO_OUT passes and one READOUT; both slots with different weights and gains (DR-15); k reaching 16 and staying there; CELLS of 12, 13, 6,144, 23,814 and 24,576 and every length of a partial last beat; every row of the error table; DR-11, DR-12 and DR-13 (section "Retry engine" of the design review); a full job queue and a full status FIFO; every op against every outcome at one and two slots; the owed count at 255 and FORGIVE; byte strobes; resets in mid-pass, in mid-readout, with the output stalled, of one and two cycles in mid-page, each with an APB access and an offered beat in the first cycle after it; random job mixes at one and two slots; and three and four slots. The figure cases print the throughput of back-to-back COMBINEs of 1,985 beats (retry_throughput), the latency from an input beat to its output beat (retry_latency), the reads and writes of each op (retry_access) and the chip enables in 10,000 idle cycles (retry_idle), and each fails when its figure misses the specification's target. The same cases run in Verilator for coverage.
 
+Formal proofs
+~~~~~~~~~~~~~
+
+Four SymbiYosys files prove the retry engine without a bound, at one and two slots with pages of 12 to 40 cells (dv/formal/README.rst, section "Retry engine"). retry_seq proves every assertion of the sequencer's checker behind the real job FIFO: the map stays a permutation, only a pass without length error or abort commits and only after its last write and the drained datapath, a START that does not commit empties its slot, and statuses leave in pop order. retry_input proves the input's checker, including the numbering of pages by their tuser beats at the port, so that a job takes the next page it should and owed pages are dropped whole. retry_pages proves the handshake between the sequencer and the input both ways, in the form the two unit proofs assume. retry_top proves at the whole top, with free APB, streams and resets, that no buffer takes two accesses in a cycle, that writes go only to the spare and reads only to a slot's buffer. Every property also runs as concurrent SVA in the bound checkers in every simulation, and every proof was seen to fail on a broken copy of the RTL.
+
+Mutants
+~~~~~~~
+
+The retry engine's rows of "Mutants" (M55 to M69) are 15 faults drawn with ``--design retry``, 8 from the control pool and 7 from the datapath pool. A row names a fixed set of top-level cases of its unit, and a datapath row also the datapath's unit testbench. In the last run 12 rows were killed and three (M58, M62 and M63) are proved equivalent at the ports by eqy or SymbiYosys, with no waiver.
+
 Coverage
 ~~~~~~~~
 
