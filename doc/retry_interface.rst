@@ -179,7 +179,7 @@ s_apb_pstrb selects the bytes written in the read-write registers and in IRQ_ST.
 offset         name       access  reset        contents
 =============  =========  ======  ===========  ==============================================================
 0x000          ID         RO      0x54534331   block identifier
-0x004          VERSION    RO      0x00000009   0x00000009 before release, 0x00000100 (release 1.0) after it
+0x004          VERSION    RO      0x00000100   release 1.0, major in [15:8] and minor in [7:0]
 0x008          JOB_CTRL   RW      0x00000000   staged OP in [1:0], SLOT in [5:4], NO_OUT in [8]
 0x00C          JOB_SCALE  RW      0x00008010   staged weight w in [5:0], gain G in [15:8]
 0x010          JOB_CELLS  RW      0x00005D06   staged CELLS in [14:0], 23,814 at reset

@@ -20,7 +20,7 @@
 #define TSR_RETRY_REG_SLOT0     0x040u /* RO, SLOT0 to SLOT3 */
 
 #define TSR_RETRY_ID_VALUE      0x54534331u
-#define TSR_RETRY_VERSION_VALUE 0x00000009u
+#define TSR_RETRY_VERSION_VALUE 0x00000100u
 
 /* Slot s, 0 to 3 */
 #define TSR_RETRY_SLOT_REG(s) (TSR_RETRY_REG_SLOT0 + 4u * (unsigned)(s))

@@ -60,7 +60,7 @@ module tsr_retry_apb_regs_sva #(
   localparam [11:0] REG_SLOT0 = 12'h040;
   localparam [11:0] REG_SLOT3 = 12'h04C;
   localparam [31:0] ID_VALUE = 32'h5453_4331;
-  localparam [31:0] VERSION_VALUE = 32'h0000_0009;
+  localparam [31:0] VERSION_VALUE = 32'h0000_0100;
   localparam [31:0] JOB_SCALE_RESET = 32'h0000_8010;
   localparam [31:0] JOB_CELLS_RESET = 32'h0000_5D06;
   localparam [31:0] JOB_CTRL_MASK = 32'h0000_0133;
