@@ -43,7 +43,8 @@ A step is a string or an object with one key:
                 cycles before the end of the reset and completes in the first
                 cycle after it, where the source offers its next beat
   wait_sent     "all", a beat count, or {"page": i, "beat": q}
-  expect_out    "all" or a beat count
+  expect_out    "all", a beat count, or {"page": i, "beat": q} for beat q of
+                output page i (pages of the output counted from 0)
   pause_fill    true holds the model's zero fill, false lets it run, for an
                 abort that lands inside a long zero fill
   hold_readout  true holds a READOUT that starts before its first beat, false
@@ -52,7 +53,19 @@ A step is a string or an object with one key:
                 the page then comes under a close mark
   registers     every register read, written and read back
   repeat        {"count", "steps"}: those steps, that many times
-  idle_check, access_check, measure_throughput, measure_latency
+  idle_check    cycles (10000) with no chip enable and no register change
+                outside the host interface, once every status has been read
+  access_check  the buffer reads and writes since the last access_check
+  measure_throughput  pages: cycles a page between the first input beats of
+                the last that many pages, all taken by jobs of one op
+  measure_out_throughput  pages: the same between the first output beats of
+                the last that many output pages, for READOUTs, which have no
+                input page
+  measure_latency
+
+Both throughput figures are printed with the op of their pages and held to 16
+cycles a page above the page's beats while the streams run free. Neither can
+follow a reset.
 
 The generator runs the model alongside the script and puts a quiet command
 ahead of every step whose outcome depends on how far the block has got.
@@ -107,11 +120,44 @@ def register_address(value):
     return int(value, 16)
 
 
+class TracedModel(model.RetryModel):
+    """The model with the job behind each page, so that a figure can name the op it measured."""
+
+    def __init__(self, slots):
+        super().__init__(slots)
+        # Job of each tuser beat that the input took, in order (None: dropped), of each entry of
+        # the output list (None: a mark or a close beat), and the op of every job that started
+        self.page_owners = []
+        self.output_owners = []
+        self.job_ops = {}
+
+    def _start(self, job):
+        self.job_ops[job.seq] = job.op
+        super()._start(job)
+
+    def _open_page(self, beat):
+        self.page_owners.append(self.run.job.seq)
+        super()._open_page(beat)
+
+    def _open_drop(self, beat):
+        self.page_owners.append(None)
+        super()._open_drop(beat)
+
+    def _issue(self, run, llr, silent=False):
+        self.owners_of_output()
+        super()._issue(run, llr, silent)
+        self.output_owners += [run.job.seq] * (len(self.output) - len(self.output_owners))
+
+    def owners_of_output(self):
+        self.output_owners += [None] * (len(self.output) - len(self.output_owners))
+        return self.output_owners
+
+
 class CaseBuilder:
     """Builds one case folder while it runs the model on the same events."""
 
     def __init__(self, slots, seed=1, quiet=DEFAULT_QUIET, cells=120):
-        self.model = model.RetryModel(slots)
+        self.model = TracedModel(slots)
         self.slots = slots
         self.rng = np.random.default_rng(seed)
         self.quiet_cycles = quiet
@@ -133,6 +179,7 @@ class CaseBuilder:
         # A reset with setup whose APB transfer has not come: script lines since, and whether the
         # source has a beat to offer in the first cycle after it
         self.overlap = None
+        self.resets = 0
 
     # Bookkeeping
 
@@ -369,11 +416,27 @@ class CaseBuilder:
 
     def expect_out(self, target="all"):
         """Waits until that many expected output beats have been received, or dropped at a reset or by a close beat."""
-        count = self.output_count() if target == "all" else int(target)
-        if count > self.output_count():
-            raise CaseError(f"expect_out {count}: the block sends only {self.output_count()} beats")
+        beats = [(index, entry) for index, entry in enumerate(self.model.output)
+                 if entry not in (model.CUT, model.CLOSE)]
+        if target == "all":
+            count = len(beats)
+        elif isinstance(target, dict):
+            starts = [position for position, (_, entry) in enumerate(beats) if entry[0]]
+            page = int(target["page"])
+            if page >= len(starts):
+                raise CaseError(f"expect_out: the block sends only {len(starts)} output pages")
+            count = starts[page] + int(target.get("beat", 0)) + 1
+        else:
+            count = int(target)
+        if count > len(beats):
+            raise CaseError(f"expect_out {count}: the block sends only {len(beats)} beats")
         self.emit(f"expect_out {count}")
         self.received = max(self.received, count)
+        # The job that sent the last of those beats has left the queue, and every job before it
+        if count:
+            owner = self.model.owners_of_output()[beats[count - 1][0]]
+            if owner is not None:
+                self.popped = max(self.popped, owner)
 
     def pause_fill(self, paused):
         self.model.set_pause_fill(paused)
@@ -413,12 +476,17 @@ class CaseBuilder:
             self.emit(f"reset {cycles}")
         self.popped = self.model.next_seq - 1
         self.accepted = []
+        self.resets += 1
         self.unsynced()
 
     # Figures
 
     def idle_check(self, cycles=10000):
         self.sync()
+        if self.model.queue or self.model.run is not None or self.model.statuses:
+            raise CaseError("idle_check with a job queued or running, or a status not read")
+        # LEVEL shows the empty queue and status FIFO before the window opens
+        self.read("LEVEL", 0x00000707)
         self.emit(f"idle_check {int(cycles)}")
 
     def access_check(self):
@@ -428,8 +496,26 @@ class CaseBuilder:
             raise CaseError("access_check after an abort or reset of a running job")
         self.emit(f"access_check {reads} {writes}")
 
-    def measure_throughput(self, pages):
-        self.emit(f"measure_throughput {int(pages)}")
+    def measure_throughput(self, pages, at_output=False):
+        """The throughput figure over the last pages, named by the op of the jobs that took or sent them."""
+        pages = int(pages)
+        command = "measure_out_throughput" if at_output else "measure_throughput"
+        if self.resets:
+            raise CaseError(f"{command} after a reset")
+        # The testbench must have seen every page start that the model has
+        self.sync()
+        if at_output:
+            owners = [owner for entry, owner in zip(self.model.output, self.model.owners_of_output())
+                      if entry not in (model.CUT, model.CLOSE) and entry[0]]
+        else:
+            owners = self.model.page_owners + ([None] if self.model.in_state == "held" else [])
+        if pages < 2 or len(owners) < pages:
+            raise CaseError(f"{command} {pages}: {len(owners)} pages")
+        ops = {self.model.job_ops.get(owner) for owner in owners[-pages:]}
+        if len(ops) != 1 or None in ops:
+            raise CaseError(f"{command} {pages}: the pages are not all of jobs of one op")
+        name = next(name for name, op in model.OP_NAMES.items() if op in ops)
+        self.emit(f"{command} {pages} {name}")
 
     def measure_latency(self):
         self.emit("measure_latency")
@@ -523,6 +609,8 @@ class CaseBuilder:
             self.access_check()
         elif name == "measure_throughput":
             self.measure_throughput(value)
+        elif name == "measure_out_throughput":
+            self.measure_throughput(value, at_output=True)
         elif name == "measure_latency":
             self.measure_latency()
         else:

@@ -22,7 +22,10 @@ from run_tests import (ROOT, SIM_CACHE_DIR, CompileGate, gated_run, join_option_
                        prepared, read_verdict, verilate)
 
 CASES = os.path.join("dv", "tests", "cases")
-FILE_LISTS = ["rtl/tsr_retry.f", "dv/macros.f", "dv/retry_checkers.f", "dv/retry_tb/tb_retry.f"]
+# The register probes bind to RTL units, so they have a list of their own that the netlist's
+# testbench does not read
+FILE_LISTS = ["rtl/tsr_retry.f", "dv/macros.f", "dv/retry_checkers.f", "dv/retry_tb/tb_retry.f",
+              "dv/retry_tb/tb_retry_rtl_probes.f"]
 CHECKERS = "dv/retry_checkers.f"
 TOP = "tb_retry_top"
 DUT = "tsr_retry_top"
@@ -34,8 +37,10 @@ DEFAULT_SLOTS = 2
 CASE_TIMEOUT = 1800
 
 # Lines of a case's log that carry a figure, repeated in the summary
-FIGURE_LINE = re.compile(r"^(?:idle: \d+ chip enables in \d+ cycles|accesses: \d+ reads, \d+ writes"
-                         r"|throughput: [\d.]+ cycles a page|latency: \d+ cycles)$", re.M)
+FIGURE_LINE = re.compile(r"^(?:idle: \d+ (?:chip enables|register changes) in \d+ cycles"
+                         r"|accesses: \d+ reads, \d+ writes"
+                         r"|throughput(?: (?:START|COMBINE|READOUT))?: [\d.]+ cycles a page|latency: \d+ cycles)$",
+                         re.M)
 
 
 def load_cases(names):

@@ -36,6 +36,8 @@ module tb_retry_host #(
   localparam int StatusValidBit = 31;
   localparam int LatencyBudget = 6;
   localparam int PageOverheadBudget = 16;
+  localparam int IdleUnits = 6;
+  localparam int IdleFifos = 2;
 
   typedef struct {
     string words[$];
@@ -284,21 +286,51 @@ module tb_retry_host #(
     #2;
   endtask
 
+  // Chip enables and register changes outside the host interface over one window. We first check
+  // that the probes found every unit, both FIFOs and every macro, because a bind that matched
+  // nothing would count no change.
   task automatic idle_check(input int unsigned cycles);
-    longint unsigned start_count;
-    longint unsigned count;
+    longint unsigned start_enables;
+    longint unsigned start_changes;
+    longint unsigned enables;
+    longint unsigned changes;
 
     if (macro_scope.size() == 0) begin
       script_error("idle_check: no fakeram7_2048x39 macro to watch");
       return;
     end
     settle();
-    start_count = chip_enables;
+    if (unit_scope.size() != IdleUnits || watched_fifos != IdleFifos ||
+        watched_macros != macro_scope.size()) begin
+      script_error($sformatf(
+                   "idle_check: probes in %0d units, %0d FIFOs and %0d of %0d macros, expected %0d and %0d",
+                   unit_scope.size(),
+                   watched_fifos,
+                   watched_macros,
+                   macro_scope.size(),
+                   IdleUnits,
+                   IdleFifos
+                   ));
+      return;
+    end
+    start_enables = chip_enables;
+    start_changes = register_change_cycles;
     repeat (cycles) @(negedge clk);
     #2;
-    count = chip_enables - start_count;
-    $display("idle: %0d chip enables in %0d cycles", count, cycles);
-    if (count != 0) script_error($sformatf("%0d chip enables in %0d idle cycles", count, cycles));
+    enables = chip_enables - start_enables;
+    changes = register_change_cycles - start_changes;
+    $display("idle: %0d chip enables in %0d cycles", enables, cycles);
+    $display("idle: %0d register changes in %0d cycles", changes, cycles);
+    if (enables != 0)
+      script_error($sformatf("%0d chip enables in %0d idle cycles", enables, cycles));
+    if (changes != 0)
+      script_error($sformatf(
+                   "registers changed in %0d of %0d idle cycles, the last in %s in cycle %0d",
+                   changes,
+                   cycles,
+                   last_change_scope,
+                   last_change_cycle
+                   ));
   endtask
 
   task automatic access_check(input longint unsigned reads, input longint unsigned writes);
@@ -331,31 +363,41 @@ module tb_retry_host #(
     window_start = tb_pkg::cycle;
   endfunction
 
-  // Cycles between page starts over the last pages, held to the budget of 16 cycles a page above
-  // the page's beats while the source never stalls and the sink is always ready
-  function automatic void measure_throughput(input int unsigned pages);
-    int unsigned count = page_start_cycle.size();
+  // Cycles between page starts over the last pages, at the input or at the output, held to the
+  // budget of 16 cycles a page above the page's beats while the streams run free. The label names
+  // the op of the pages in the printed figure.
+  function automatic void measure_throughput(input int unsigned pages, input string label,
+                                             input bit at_output);
+    int unsigned count = at_output ? out_page_start_cycle.size() : page_start_cycle.size();
     int unsigned first;
     longint unsigned cycles;
     longint unsigned beats = 0;
     real per_page;
     real budget;
     string figure;
+    string command = at_output ? "measure_out_throughput" : "measure_throughput";
+    bit steady;
 
     if (pages < 2 || count < pages) begin
-      script_error($sformatf("measure_throughput %0d: %0d page starts seen", pages, count));
+      script_error($sformatf("%s %0d: %0d page starts seen", command, pages, count));
       return;
     end
-    first  = count - pages;
-    cycles = page_start_cycle[count-1] - page_start_cycle[first];
-    for (int p = first; p < count - 1; p++) beats += page_beats[p];
+    first = count - pages;
+    if (at_output) begin
+      cycles = out_page_start_cycle[count-1] - out_page_start_cycle[first];
+      for (int p = first; p < count - 1; p++) beats += out_page_beats[p];
+      steady = sink_mode == 1 && mode_change_cycle <= out_page_start_cycle[first];
+    end else begin
+      cycles = page_start_cycle[count-1] - page_start_cycle[first];
+      for (int p = first; p < count - 1; p++) beats += page_beats[p];
+      steady = stall_mode == 0 && sink_mode == 1 && mode_change_cycle <= page_start_cycle[first];
+    end
     per_page = real'(cycles) / (pages - 1);
     budget = real'(beats) / (pages - 1) + PageOverheadBudget;
     figure = cycles % (pages - 1) == 0 ? $sformatf("%0d", cycles / (pages - 1)) :
         $sformatf("%0.1f", per_page);
-    $display("throughput: %s cycles a page", figure);
-    if (stall_mode == 0 && sink_mode == 1 && mode_change_cycle <= page_start_cycle[first] &&
-        per_page > budget)
+    $display("throughput%s: %s cycles a page", label == "" ? "" : {" ", label}, figure);
+    if (steady && per_page > budget)
       script_error($sformatf(
                    "%s cycles a page for pages of %0.1f beats, above the budget of %0.1f",
                    figure,
@@ -496,8 +538,20 @@ module tb_retry_host #(
       end
       "idle_check": if (arguments(command, "d", values)) idle_check(int'(values[0]));
       "access_check": if (arguments(command, "dd", values)) access_check(values[0], values[1]);
-      "measure_throughput":
-      if (arguments(command, "d", values)) measure_throughput(int'(values[0]));
+      // An optional second field names the op of the measured pages
+      "measure_throughput", "measure_out_throughput": begin
+        command_t counted = command;
+        string label = "";
+
+        if (command.words.size() == 3) begin
+          label = command.words[2];
+          void'(counted.words.pop_back());
+        end
+        if (label != "" && !(label inside {"START", "COMBINE", "READOUT"}))
+          script_error($sformatf("%s: unknown op %s", op, label));
+        else if (arguments(counted, "d", values))
+          measure_throughput(int'(values[0]), label, op == "measure_out_throughput");
+      end
       "measure_latency": if (arguments(command, "", values)) measure_latency();
       "end": begin
         if (overlap_pending) script_error("no APB transfer followed the last reset");

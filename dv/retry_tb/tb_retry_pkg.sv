@@ -43,6 +43,10 @@ package tb_retry_pkg;
   int unsigned page_start_cycle[$];
   int unsigned page_beats[$];
 
+  // Page starts at the output and the beats of each output page, for a READOUT's throughput
+  int unsigned out_page_start_cycle[$];
+  int unsigned out_page_beats[$];
+
   // Input transfers and first output valid cycles since the last measure command
   int unsigned window_start = 0;
   int unsigned window_in[$];
@@ -63,6 +67,24 @@ package tb_retry_pkg;
   logic macro_ce[int];
   logic macro_we[int];
   logic [10:0] macro_addr[int];
+
+  // Register probes: the scope of each unit outside the host interface, the FIFOs and RAM macros
+  // found inside them, and the cycles in which any of their registers changed, with the last
+  // change seen
+  string unit_scope[$];
+  int unsigned watched_fifos = 0;
+  int unsigned watched_macros = 0;
+  longint unsigned register_change_cycles = 0;
+  bit change_seen = 1'b0;
+  int unsigned last_change_cycle = 0;
+  string last_change_scope = "";
+
+  function automatic void register_changed(string scope);
+    if (!change_seen || last_change_cycle != tb_pkg::cycle) register_change_cycles++;
+    change_seen = 1'b1;
+    last_change_cycle = tb_pkg::cycle;
+    last_change_scope = scope;
+  endfunction
 
   function automatic string parent_scope(string path);
     for (int i = path.len() - 1; i > 0; i--) begin
@@ -86,6 +108,11 @@ package tb_retry_pkg;
         best = w;
     end
     return best;
+  endfunction
+
+  function automatic bit inside_unit(string scope);
+    foreach (unit_scope[u]) if (scope_contains(unit_scope[u], scope)) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Hex field of a case file, with or without 0x

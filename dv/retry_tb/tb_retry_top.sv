@@ -240,6 +240,13 @@ module tb_retry_top #(
       end
       if (page_beats.size() > 0) page_beats[page_beats.size()-1]++;
     end
+    if (start && out_transfer) begin
+      if (out_tuser) begin
+        out_page_start_cycle.push_back(tb_pkg::cycle);
+        out_page_beats.push_back(0);
+      end
+      if (out_page_beats.size() > 0) out_page_beats[out_page_beats.size()-1]++;
+    end
     ports_busy = !start || !rst_n || in_transfer || out_transfer || apb_psel || source_waits ||
         sink_waits;
   end

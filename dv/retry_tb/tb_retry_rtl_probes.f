@@ -1,0 +1,1 @@
+dv/retry_tb/tb_retry_idle_probe.sv
