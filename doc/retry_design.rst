@@ -144,7 +144,7 @@ L + 5    run_start, the reader's first read
 L + 7    the first old word is at the FIFO head and the next page's first beat issues
 =======  =============================================================
 
-So a page costs B + 6 issue cycles between two COMBINEs. A START does not wait for a read and issues in L + 6, and a job with NO_OUT retires a cycle earlier because its beats leave nothing in stage 3. The next page's first two beats wait in the skid during the turnaround and issue at full rate from L + 7 on. Make test measures a throughput of 1,991 cycles a page (retry_throughput, back-to-back COMBINEs of 1,985 beats on one slot), against the target of 2,001.
+So a page costs B + 6 issue cycles between two COMBINEs. A START does not wait for a read and issues in L + 6, and a job with NO_OUT retires a cycle earlier because its beats leave nothing in stage 3. The next page's first two beats wait in the skid during the turnaround and issue at full rate from L + 7 on. Make test measures 1,991 cycles a page for back-to-back COMBINEs of 1,985 beats on one slot (retry_throughput), against the target of 2,001, and 1,990 for STARTs and 1,991 for READOUTs (retry_throughput_ops).
 
 A job with a mode error, or one aborted while it waited in the queue, goes to POST and, with room in the status FIFO, pushes its status in the cycle after its pop without touching a buffer.
 
