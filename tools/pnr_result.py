@@ -1,4 +1,5 @@
 """Verdict line of one unit of make pnr, from the step status files and the layout reports."""
+import json
 import pathlib
 import re
 import sys
@@ -39,6 +40,14 @@ def main():
 
     eq_rc, _ = step_status(work, "eq")
     parts.append(f"equivalence {'proved' if eq_rc == 0 else 'exit ' + str(eq_rc) if eq_rc is not None else 'not run'}")
+    # a block with kept modules is proved unit by unit
+    units = work / "eq" / "units.json"
+    if eq_rc is not None and units.is_file():
+        pieces = json.loads(units.read_text())
+        parts[-1] += f" in {len(pieces)} parts"
+        for piece in pieces:
+            if piece["verdict"] != "proved":
+                problems.append(f"{piece['instance']} {piece['verdict']} (see eq/)")
 
     # routed nets and slack per corner
     checks = reports / "6_unit_checks.rpt"
