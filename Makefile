@@ -104,11 +104,12 @@ test-det:
 test-retry:
 	$(PYTHON) dv/retry_tests.py $(SIM_OPTS) --random-init='$(SIM_RANDOM_INIT)' --jobs $(JOBS)
 
-# Bit errors of the design against the floating-point decoder at three points of the waterfall
+# Errors of each block against its floating-point reference, and the frames decoded after combined retry passes
 accuracy:
 	$(PYTHON) dv/tests/accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 	$(PYTHON) dv/tests/det_accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
 	$(PYTHON) dv/tests/retry_accuracy.py --sim-template '$(SIM_TEMPLATE)' --filelist-opt='$(SIM_FILELIST_OPT)' --jobs $(JOBS)
+	$(PYTHON) dv/tests/retry_gain.py --jobs $(JOBS)
 
 test-top-verilator:
 	$(PYTHON) dv/run_tests.py --verilator --smoke --jobs $(JOBS)
@@ -135,13 +136,15 @@ elab:
 	$(call ELAB_CMD,$(RETRY_TOP),$(MACRO_MODELS),$(RETRY_RTL_F)) > $(BUILD)/elab/retry_elab.log 2>&1 || { cat $(BUILD)/elab/retry_elab.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab/retry_elab.log
 
-# Synthesis of the decoder and the read detector at 480 MHz, slow corner
+# Synthesis of the decoder, the read detector and the retry engine at 480 MHz, slow corner
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 	@$(call SYNTH_REPORT,$(SYNTH_DIR)/synth.log)
 	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),$(SDC),$(SYNTH_DIR)/$(DET_TOP).v,) > $(SYNTH_DIR)/det_synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/det_synth.log; exit 1; }
 	@$(call SYNTH_REPORT,$(SYNTH_DIR)/det_synth.log)
+	$(call SYNTH_RUN,$(RETRY_TOP),$(RETRY_RTL_F),$(SDC),$(SYNTH_DIR)/$(RETRY_TOP).v,SLOTS=2) > $(SYNTH_DIR)/retry_synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/retry_synth.log; exit 1; }
+	@$(call SYNTH_REPORT,$(SYNTH_DIR)/retry_synth.log)
 
 clean:
 	rm -rf $(BUILD)
@@ -196,17 +199,32 @@ pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
 # 570,000 cells is past what the flow and the final DRC check take on the build machine (see pnr/README.rst)
 pnr-tsr_det_top: PNR_RTL_F := pnr/tsr_det_one_stage.f
 
-# As on the decoder's top, hold is repaired to 40 ps, because routing took 12 ps of the 30 ps margin
-# at BC. The equivalence proof gets an hour and starts from reset, because from any power-up state it
-# found no relation for 1,562 of the routed registers
-pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40
-pnr-tsr_det_top: PNR_EQ_WALL := 3600
-pnr-tsr_det_top: PNR_EQ_RESET := rst_n
+# Its units stay modules through synthesis and layout and are proved one by one, because the proof of
+# the flat routed top gave no answer in four runs. As on the decoder's top, hold is repaired to 40 ps,
+# because routing took 12 ps of the 30 ps margin at BC, and with kept modules it is repaired once more
+# after detailed routing (see pnr/README.rst)
+pnr-tsr_det_top: PNR_KEPT_MODULES := tsr_det_apb_regs tsr_det_input tsr_det_ring tsr_det_equalizer tsr_det_stage \
+  tsr_det_output tsr_det_seq
+pnr-tsr_det_top: PNR_FLOW_ARGS := CORE_UTILIZATION=30 HOLD_SLACK_MARGIN=40 OPENROAD_HIERARCHICAL=1
 
-.PHONY: pnr pnr-det
-pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_DET_UNITS))
-	@cat $(foreach u,$(PNR_UNITS) $(PNR_DET_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
-	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS) $(PNR_DET_UNITS)); \
+# The output unit's RTL leaves the LLR word open on some paths, and the proof of its kept module against
+# the RTL, which has no inner stages of synthesis to follow, needs that word free to close
+pnr-tsr_det_top: PNR_EQ_OPEN_X := tsr_det_output
+
+# The retry engine is laid out whole, with two slots and its nine RAM macros (see pnr/README.rst)
+PNR_RETRY_UNITS ?= tsr_retry_top
+
+pnr-tsr_retry_%: PNR_RTL_F := $(RETRY_RTL_F)
+pnr-tsr_retry_top: PNR_PARAMS := SLOTS=2
+
+# The nine macros and their halos take about 48,000 um^2 of core. Hold is repaired to 60 ps, because
+# routing took 27 to 34 ps of hold from the write data into the macros (see pnr/README.rst)
+pnr-tsr_retry_top: PNR_FLOW_ARGS := CORE_UTILIZATION=25 HOLD_SLACK_MARGIN=60
+
+.PHONY: pnr pnr-det pnr-retry
+pnr: $(addprefix pnr-,$(PNR_UNITS) $(PNR_DET_UNITS) $(PNR_RETRY_UNITS))
+	@cat $(foreach u,$(PNR_UNITS) $(PNR_DET_UNITS) $(PNR_RETRY_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/summary.txt); total=$(words $(PNR_UNITS) $(PNR_DET_UNITS) $(PNR_RETRY_UNITS)); \
 	  echo "pnr: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
 pnr-det: $(addprefix pnr-,$(PNR_DET_UNITS))
@@ -214,15 +232,25 @@ pnr-det: $(addprefix pnr-,$(PNR_DET_UNITS))
 	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/det_summary.txt); total=$(words $(PNR_DET_UNITS)); \
 	  echo "pnr-det: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
+pnr-retry: $(addprefix pnr-,$(PNR_RETRY_UNITS))
+	@cat $(foreach u,$(PNR_RETRY_UNITS),$(BUILD)/pnr/$(u)/result.txt) > $(BUILD)/pnr/retry_summary.txt
+	@passed=$$(grep -c ': PASS' $(BUILD)/pnr/retry_summary.txt); total=$(words $(PNR_RETRY_UNITS)); \
+	  echo "pnr-retry: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
+
 # Gate-level simulation of the synthesized netlists: reset from X and five top-level cases of the
-# decoder, reset from X and one page of the read detector (see dv/gate)
+# decoder, reset from X and one page of the read detector, reset from X and eight cases of the retry
+# engine (see dv/gate)
 GATESIM_DIR := $(BUILD)/gatesim
 GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
 GATESIM_CASES ?= p4_n63_r7 p5_n63_r5 p3_back_to_back_dr2 p3_bypass p3_abort_load
 GATESIM_DET_NETLIST ?= $(SYNTH_DIR)/$(DET_TOP).v
 GATESIM_DET_CASES ?= det_h63
+GATESIM_RETRY_NETLIST ?= $(SYNTH_DIR)/$(RETRY_TOP).v
+GATESIM_RETRY_CASES ?= retry_combine_readout retry_dr12_during_page retry_err_early_tlast retry_cells_24576 \
+  retry_two_slots retry_random_s2_a retry_reset_pass retry_err_status_full
 SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 DET_SYNTH_SOURCES := $(shell grep '^rtl/' $(DET_RTL_F)) $(wildcard rtl/*.vh) $(SDC)
+RETRY_SYNTH_SOURCES := $(shell grep '^rtl/' $(RETRY_RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 
 $(GATESIM_NETLIST): $(SYNTH_SOURCES)
 	@mkdir -p $(@D)
@@ -232,11 +260,16 @@ $(GATESIM_DET_NETLIST): $(DET_SYNTH_SOURCES)
 	@mkdir -p $(@D)
 	$(call SYNTH_RUN,$(DET_TOP),$(DET_RTL_F),$(SDC),$@,) > $(@D)/det_synth.log 2>&1 || { tail -n 30 $(@D)/det_synth.log; rm -f $@; exit 1; }
 
+$(GATESIM_RETRY_NETLIST): $(RETRY_SYNTH_SOURCES)
+	@mkdir -p $(@D)
+	$(call SYNTH_RUN,$(RETRY_TOP),$(RETRY_RTL_F),$(SDC),$@,SLOTS=2) > $(@D)/retry_synth.log 2>&1 || { tail -n 30 $(@D)/retry_synth.log; rm -f $@; exit 1; }
+
 # A synthesis failure leaves no netlist, and the runner then fails every run of that block.
 .PHONY: gatesim
 gatesim:
-	-@$(MAKE) --no-print-directory -k $(GATESIM_NETLIST) $(GATESIM_DET_NETLIST)
+	-@$(MAKE) --no-print-directory -k $(GATESIM_NETLIST) $(GATESIM_DET_NETLIST) $(GATESIM_RETRY_NETLIST)
 	@$(PYTHON) dv/gate/run_gatesim.py --netlist $(GATESIM_NETLIST) --det-netlist $(GATESIM_DET_NETLIST) \
-	  --cell-models '$(GATESIM_CELL_MODELS)' \
+	  --retry-netlist $(GATESIM_RETRY_NETLIST) --cell-models '$(GATESIM_CELL_MODELS)' \
 	  --build-template '$(GATESIM_BUILD_TEMPLATE)' --sim-template '$(GATESIM_SIM_TEMPLATE)' \
-	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES) $(GATESIM_DET_CASES)
+	  --filelist-opt='$(SIM_FILELIST_OPT)' --build-dir $(GATESIM_DIR) $(GATESIM_CASES) $(GATESIM_DET_CASES) \
+	  $(GATESIM_RETRY_CASES)

@@ -40,6 +40,9 @@ endif
 export HOLD_SLACK_MARGIN ?= 30
 export POST_CTS_TCL = $(PNR_CONFIG_DIR)hold_repair.tcl
 
+# The flow drops HOLD_SLACK_MARGIN after global routing, so a repair after detailed routing reads it here
+export PNR_ROUTED_HOLD_MARGIN = $(HOLD_SLACK_MARGIN)
+
 # Buffer budget of that repair, in percent of the instances. A block with many registers loaded
 # straight from its inputs needs more, because the ports' 50 ps minimum delay leaves each of them
 # short of hold at WC (see README.rst)

@@ -39,6 +39,13 @@
   int unsigned reset_cycles = 1;
   int unsigned idle_cycles = 400;
 
+  // A block that takes the first beat with tuser and holds it for the next job may raise
+  // s_axis_tready after reset until it holds this many beats. The decoder and the read detector
+  // take no beat without a job, so both bounds are 0 for them.
+  int unsigned held_beats_min = 0;
+  int unsigned held_beats_max = 0;
+  int unsigned beats_held = 0;
+
   int unsigned cycle = 0;
   int unsigned reset_checked = 0;
   int unsigned run_checked = 0;
@@ -55,12 +62,15 @@
   // The clock starts high, so the first check falls before any edge
   always #5 clk = ~clk;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && s_axis_tvalid && s_axis_tready === 1'b1) beats_held++;
+  end
 
   // Port checks, mid-cycle
-  // No job is ever submitted, so tready stays low after reset, and IRQ_EN resets
-  // to zero, so irq stays low too. tlast, tuser and pslverr outside an access
-  // have no specified value and are only checked to be known.
+  // No job is ever submitted, so tready stays low after reset once the block holds
+  // its beats, and IRQ_EN resets to zero, so irq stays low too. tlast, tuser and
+  // pslverr outside an access have no specified value and are only checked to be known.
   always @(negedge clk) begin
     if (!rst_n) begin
       if (s_axis_tready !== 1'b0 || m_axis_tvalid !== 1'b0 || s_apb_pready !== 1'b0 || irq !== 1'b0)
@@ -79,13 +89,15 @@
              m_axis_tuser,
              irq
              ));
-      else if (s_apb_pready !== 1'b1 || s_axis_tready !== 1'b0 || m_axis_tvalid !== 1'b0 || irq !== 1'b0)
+      else if (s_apb_pready !== 1'b1 || (s_axis_tready !== 1'b0 && beats_held >= held_beats_max) ||
+               m_axis_tvalid !== 1'b0 || irq !== 1'b0)
         fail($sformatf(
-             "idle: s_apb_pready %b s_axis_tready %b m_axis_tvalid %b irq %b, expected 1 0 0 0",
+             "idle: s_apb_pready %b s_axis_tready %b m_axis_tvalid %b irq %b with %0d beats held, expected 1 0 0 0",
              s_apb_pready,
              s_axis_tready,
              m_axis_tvalid,
-             irq
+             irq,
+             beats_held
              ));
       run_checked++;
     end
@@ -176,9 +188,12 @@
     repeat (TailCycles) @(posedge clk);
     @(negedge clk);
 
+    if (beats_held < held_beats_min)
+      fail($sformatf("the block took %0d beats after reset, at least %0d expected", beats_held, held_beats_min));
+
     // Verdict
-    $display("checked %0d cycles in reset, %0d after it and %0d register reads, at cycle %0d", reset_checked,
-             run_checked, reads_checked, cycle);
+    $display("checked %0d cycles in reset, %0d after it and %0d register reads, %0d beats held, at cycle %0d",
+             reset_checked, run_checked, reads_checked, beats_held, cycle);
     if (error_count == 0) $display("TEST PASSED %s", name);
     else begin
       $display("TEST FAILED %s: %s", name, first_error);
