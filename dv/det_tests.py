@@ -10,15 +10,14 @@ the block from random register contents, with the simulator's options from
 """
 
 import argparse
-import concurrent.futures
 import json
 import os
 import re
 import shlex
 import sys
 
-from run_tests import (ROOT, SIM_CACHE_DIR, CompileGate, gated_run, join_option_values, load_known_failures,
-                       prepared_case, read_verdict)
+from run_tests import (ROOT, SIM_CACHE_DIR, CompileGate, command_line, figures_in_log, gated_run, join_option_values,
+                       load_known_failures, prepared_case, read_cases, read_verdict, run_and_report)
 
 CASES = os.path.join("dv", "tests", "cases")
 FILE_LISTS = ["rtl/tsr_det.f", "dv/macros.f", "dv/det_checkers.f", "dv/det_tb/tb_det.f"]
@@ -33,17 +32,7 @@ FIGURE_LINE = re.compile(r"^(?:(?:throughput|latency|enables): .*|\[\d+\] no RAM
 
 
 def load_cases(names):
-    cases = {}
-    for file_name in sorted(os.listdir(os.path.join(ROOT, CASES))):
-        if file_name.startswith("det_") and file_name.endswith(".json"):
-            with open(os.path.join(ROOT, CASES, file_name)) as handle:
-                cases[file_name[:-5]] = json.load(handle)
-    if names:
-        unknown = [name for name in names if name not in cases]
-        if unknown:
-            sys.exit(f"unknown test case: {' '.join(unknown)}")
-        cases = {name: cases[name] for name in names}
-    return cases
+    return read_cases(names, lambda file_name: file_name.startswith("det_"))
 
 
 def file_lists():
@@ -62,21 +51,12 @@ def simulator_command(args, case, out_dir, lists=None, cache_dir=None):
             raise RuntimeError("the case asks for a random start state, but no --random-init option was given")
         plusargs = shlex.split(template.replace("{seed}", str(init_seed)).replace("{module}", DUT)) + plusargs
         plusargs.append(f"+random_init={init_seed}")
-    lists = lists or file_lists()
     cache_opt = getattr(args, "cache_opt", None)
     if cache_opt:
         cache_dir = cache_dir or os.path.join(SIM_CACHE_DIR, TOP)
         os.makedirs(os.path.join(ROOT, cache_dir), exist_ok=True)
         plusargs = [cache_opt, cache_dir] + plusargs
-    if args.sim_template:
-        files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
-        text = args.sim_template.replace("{files}", files).replace("{top}", TOP).replace("{seed}", seed)
-        text = text.replace("{args}", " ".join(shlex.quote(part) for part in plusargs))
-        return shlex.split(text)
-    command = shlex.split(args.sim_cmd)
-    for path in lists:
-        command += [args.filelist_opt, path]
-    return command + ["--top", TOP, "--seed", seed] + plusargs
+    return command_line(args, lists or file_lists(), TOP, seed, plusargs)
 
 
 def run_case(args, name, gate=None):
@@ -95,11 +75,7 @@ def run_case(args, name, gate=None):
 
 
 def figure_lines(name):
-    log_path = os.path.join(ROOT, TESTS_DIR, name, "sim.log")
-    if not os.path.exists(log_path):
-        return []
-    with open(log_path, errors="replace") as handle:
-        return [match.group(0) for match in FIGURE_LINE.finditer(handle.read())]
+    return figures_in_log(os.path.join(ROOT, TESTS_DIR, name, "sim.log"), FIGURE_LINE)
 
 
 def main():
@@ -118,45 +94,8 @@ def main():
 
     cases = load_cases(args.names)
     known = load_known_failures()
-    if not cases:
-        print("no test case selected")
-        print("0 passed, 1 failed")
-        return 1
-
-    results = {}
     gate = CompileGate() if args.cache_opt else None
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, args, name, gate): name for name in cases}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            try:
-                results[name] = future.result()
-            except Exception as error:  # a runner fault fails the case, never skips it
-                results[name] = (False, f"runner error: {error}", 0.0)
-            ok, reason, seconds = results[name]
-            print(f"{'PASS' if ok else 'FAIL'} {name} ({seconds:.0f} s){'' if ok else ': ' + reason}", flush=True)
-
-    passed = failed = unexpected = 0
-    print()
-    for name in sorted(results):
-        ok, reason, _ = results[name]
-        if ok:
-            passed += 1
-            if name in known:
-                print(f"unexpected pass: {name} is listed as a known failure ({known[name]})")
-        else:
-            failed += 1
-            if name in known:
-                print(f"known failure: {name}: {reason} (listed: {known[name]})")
-            else:
-                unexpected += 1
-                print(f"FAILED: {name}: {reason}")
-    for name in sorted(results):
-        if results[name][0]:
-            for line in figure_lines(name):
-                print(f"{name}: {line}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if unexpected else 0
+    return run_and_report(cases, {}, known, args.jobs, lambda name: run_case(args, name, gate), figure_lines)
 
 
 if __name__ == "__main__":

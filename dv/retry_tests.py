@@ -10,16 +10,14 @@ testbench is built once for each SLOTS with Verilator and every case runs there.
 """
 
 import argparse
-import concurrent.futures
 import glob
-import json
 import os
 import re
 import shlex
 import sys
 
-from run_tests import (ROOT, SIM_CACHE_DIR, CompileGate, gated_run, join_option_values, load_known_failures,
-                       prepared, read_verdict, verilate)
+from run_tests import (ROOT, SIM_CACHE_DIR, CompileGate, command_line, figures_in_log, gated_run, join_option_values,
+                       load_known_failures, prepared, read_cases, read_verdict, run_and_report, verilate)
 
 CASES = os.path.join("dv", "tests", "cases")
 # The register probes bind to RTL units, so they have a list of their own that the netlist's
@@ -44,17 +42,7 @@ FIGURE_LINE = re.compile(r"^(?:idle: \d+ (?:chip enables|register changes) in \d
 
 
 def load_cases(names):
-    cases = {}
-    for file_name in sorted(os.listdir(os.path.join(ROOT, CASES))):
-        if file_name.startswith("retry_") and file_name.endswith(".json"):
-            with open(os.path.join(ROOT, CASES, file_name)) as handle:
-                cases[file_name[:-5]] = json.load(handle)
-    if names:
-        unknown = [name for name in names if name not in cases]
-        if unknown:
-            sys.exit(f"unknown test case: {' '.join(unknown)}")
-        cases = {name: cases[name] for name in names}
-    return cases
+    return read_cases(names, lambda file_name: file_name.startswith("retry_"))
 
 
 def slots_of(case):
@@ -121,16 +109,7 @@ def simulator_command(args, case, case_dir, run_dir):
         cache_dir = os.path.join(SIM_CACHE_DIR, f"{TOP}_{slots}")
         os.makedirs(os.path.join(ROOT, cache_dir), exist_ok=True)
         params += [args.cache_opt, cache_dir]
-    lists = file_lists()
-    if args.sim_template:
-        files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
-        text = args.sim_template.replace("{files}", files).replace("{top}", TOP).replace("{seed}", seed)
-        text = text.replace("{args}", " ".join(shlex.quote(part) for part in params + plusargs))
-        return shlex.split(text)
-    command = shlex.split(args.sim_cmd)
-    for path in lists:
-        command += [args.filelist_opt, path]
-    return command + ["--top", TOP, "--seed", seed] + params + plusargs
+    return command_line(args, file_lists(), TOP, seed, params + plusargs)
 
 
 def run_case(args, name, case, gate=None):
@@ -147,11 +126,7 @@ def run_case(args, name, case, gate=None):
 
 
 def figure_lines(name, verilator):
-    log_path = os.path.join(ROOT, TESTS_DIR, name, "verilator.log" if verilator else "sim.log")
-    if not os.path.exists(log_path):
-        return []
-    with open(log_path, errors="replace") as handle:
-        return [match.group(0) for match in FIGURE_LINE.finditer(handle.read())]
+    return figures_in_log(os.path.join(ROOT, TESTS_DIR, name, "verilator.log" if verilator else "sim.log"), FIGURE_LINE)
 
 
 def main():
@@ -171,10 +146,6 @@ def main():
 
     cases = load_cases(args.names)
     known = load_known_failures()
-    if not cases:
-        print("no test case selected")
-        print("0 passed, 1 failed")
-        return 1
 
     results = {}
     for name, case in cases.items():
@@ -187,39 +158,8 @@ def main():
                 results.setdefault(name, (False, error, 0.0))
 
     gate = CompileGate() if args.cache_opt and not args.verilator else None
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_case, args, name, case, gate): name
-                   for name, case in cases.items() if name not in results}
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            try:
-                results[name] = future.result()
-            except Exception as error:  # a runner fault fails the case, never skips it
-                results[name] = (False, f"runner error: {error}", 0.0)
-            ok, reason, seconds = results[name]
-            print(f"{'PASS' if ok else 'FAIL'} {name} ({seconds:.0f} s){'' if ok else ': ' + reason}", flush=True)
-
-    passed = failed = unexpected = 0
-    print()
-    for name in sorted(results):
-        ok, reason, _ = results[name]
-        if ok:
-            passed += 1
-            if name in known:
-                print(f"unexpected pass: {name} is listed as a known failure ({known[name]})")
-        else:
-            failed += 1
-            if name in known:
-                print(f"known failure: {name}: {reason} (listed: {known[name]})")
-            else:
-                unexpected += 1
-                print(f"FAILED: {name}: {reason}")
-    for name in sorted(results):
-        if results[name][0]:
-            for line in figure_lines(name, args.verilator):
-                print(f"{name}: {line}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if unexpected else 0
+    return run_and_report(cases, results, known, args.jobs, lambda name: run_case(args, name, cases[name], gate),
+                          lambda name: figure_lines(name, args.verilator))
 
 
 if __name__ == "__main__":

@@ -74,12 +74,12 @@ def load_known_failures():
     return known
 
 
-def load_cases(names, smoke):
+def read_cases(names, wanted):
+    """The cases of dv/tests/cases whose file names pass wanted, or only those named."""
     folder = os.path.join(ROOT, CASES)
     cases = {}
     for file_name in sorted(os.listdir(folder)):
-        # The read detector's cases (det_*) run under det_tests.py, the retry engine's (retry_*) under retry_tests.py.
-        if file_name.endswith(".json") and not file_name.startswith(("det_", "retry_")):
+        if file_name.endswith(".json") and wanted(file_name):
             with open(os.path.join(folder, file_name)) as handle:
                 cases[file_name[:-5]] = json.load(handle)
     if names:
@@ -87,7 +87,13 @@ def load_cases(names, smoke):
         if unknown:
             sys.exit(f"unknown test case: {' '.join(unknown)}")
         cases = {name: cases[name] for name in names}
-    elif smoke:
+    return cases
+
+
+def load_cases(names, smoke):
+    # The read detector's cases (det_*) run under det_tests.py, the retry engine's (retry_*) under retry_tests.py.
+    cases = read_cases(names, lambda file_name: not file_name.startswith(("det_", "retry_")))
+    if not names and smoke:
         cases = {name: case for name, case in cases.items() if case.get("smoke")}
     return cases
 
@@ -286,6 +292,27 @@ def read_verdict(log_path, name, code, timeout):
     return True, ""
 
 
+def command_line(args, lists, top, seed, extra):
+    """The simulator's command for the file lists and top, from --sim-template or else --sim-cmd."""
+    if args.sim_template:
+        files = " ".join(f"{args.filelist_opt} {path}" for path in lists)
+        text = args.sim_template.replace("{files}", files).replace("{top}", top).replace("{seed}", seed)
+        text = text.replace("{args}", " ".join(shlex.quote(part) for part in extra))
+        return shlex.split(text)
+    command = shlex.split(args.sim_cmd)
+    for path in lists:
+        command += [args.filelist_opt, path]
+    return command + ["--top", top, "--seed", seed] + extra
+
+
+def figures_in_log(log_path, pattern):
+    """The lines of a log that match pattern, or none when the log is missing."""
+    if not os.path.exists(log_path):
+        return []
+    with open(log_path, errors="replace") as handle:
+        return [match.group(0) for match in pattern.finditer(handle.read())]
+
+
 def simulator_command(args, case, out_dir, run_dir=None):
     """The command of one case whose generated files are in out_dir; a Verilator run writes its
     coverage file into run_dir (out_dir when not given)."""
@@ -313,15 +340,7 @@ def simulator_command(args, case, out_dir, run_dir=None):
         # The simulator silently compiles without its cache when the folder's parent is missing
         os.makedirs(os.path.join(ROOT, SIM_CACHE_DIR, TOP), exist_ok=True)
         params += [cache_opt, os.path.join(SIM_CACHE_DIR, TOP)]
-    if args.sim_template:
-        files = " ".join(f"{args.filelist_opt} {path}" for path in FILE_LISTS)
-        text = args.sim_template.replace("{files}", files).replace("{top}", TOP).replace("{seed}", seed)
-        text = text.replace("{args}", " ".join(shlex.quote(part) for part in params + plusargs))
-        return shlex.split(text)
-    command = shlex.split(args.sim_cmd)
-    for path in FILE_LISTS:
-        command += [args.filelist_opt, path]
-    return command + ["--top", TOP, "--seed", seed] + params + plusargs
+    return command_line(args, FILE_LISTS, TOP, seed, params + plusargs)
 
 
 def verilator_binary(engines):
@@ -390,6 +409,53 @@ def run_case(args, name, case, tests_dir=None, gate=None):
     return passed, reason, seconds
 
 
+def run_and_report(cases, results, known, jobs, run, figures=None):
+    """Runs the cases that have no result yet on jobs threads and prints the summary; returns the exit code.
+
+    results may already hold failures found before any run. figures(name) gives the log lines
+    that a passing case repeats in the summary. Only a failure missing from the known-issues
+    list fails the run.
+    """
+    if not cases:
+        print("no test case selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        futures = {pool.submit(run, name): name for name in cases if name not in results}
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            try:
+                results[name] = future.result()
+            except Exception as error:  # a runner fault fails the case, never skips it
+                results[name] = (False, f"runner error: {error}", 0.0)
+            ok, reason, seconds = results[name]
+            print(f"{'PASS' if ok else 'FAIL'} {name} ({seconds:.0f} s){'' if ok else ': ' + reason}", flush=True)
+
+    passed = failed = unexpected = 0
+    print()
+    for name in sorted(results):
+        ok, reason, _ = results[name]
+        if ok:
+            passed += 1
+            if name in known:
+                print(f"unexpected pass: {name} is listed as a known failure ({known[name]})")
+        else:
+            failed += 1
+            if name in known:
+                print(f"known failure: {name}: {reason} (listed: {known[name]})")
+            else:
+                unexpected += 1
+                print(f"FAILED: {name}: {reason}")
+    if figures:
+        for name in sorted(results):
+            if results[name][0]:
+                for line in figures(name):
+                    print(f"{name}: {line}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("names", nargs="*", help="cases to run (default: all)")
@@ -412,10 +478,6 @@ def main():
     if args.sweep:
         cases = sweep_cases(cases, args.sweep)
     known = load_known_failures()
-    if not cases:
-        print("no test case selected")
-        print("0 passed, 1 failed")
-        return 1
 
     results = {}
     if args.verilator:
@@ -425,36 +487,9 @@ def main():
             for name in cases:
                 results[name] = (False, error, 0.0)
 
-    if not results:
-        gate = CompileGate() if args.cache_opt and not args.verilator else None
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-            futures = {pool.submit(run_case, args, name, case, None, gate): name for name, case in cases.items()}
-            for future in concurrent.futures.as_completed(futures):
-                name = futures[future]
-                try:
-                    results[name] = future.result()
-                except Exception as error:  # a runner fault fails the case, never skips it
-                    results[name] = (False, f"runner error: {error}", 0.0)
-                ok, reason, seconds = results[name]
-                print(f"{'PASS' if ok else 'FAIL'} {name} ({seconds:.0f} s){'' if ok else ': ' + reason}", flush=True)
-
-    passed = failed = unexpected = 0
-    print()
-    for name in sorted(results):
-        ok, reason, _ = results[name]
-        if ok:
-            passed += 1
-            if name in known:
-                print(f"unexpected pass: {name} is listed as a known failure ({known[name]})")
-        else:
-            failed += 1
-            if name in known:
-                print(f"known failure: {name}: {reason} (listed: {known[name]})")
-            else:
-                unexpected += 1
-                print(f"FAILED: {name}: {reason}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if unexpected else 0
+    gate = CompileGate() if args.cache_opt and not args.verilator else None
+    return run_and_report(cases, results, known, args.jobs,
+                          lambda name: run_case(args, name, cases[name], None, gate))
 
 
 if __name__ == "__main__":

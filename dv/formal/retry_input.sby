@@ -23,4 +23,6 @@ setundef -anyseq
 ../../rtl/tsr_retry_defs.vh
 ../../rtl/tsr_retry_input.v
 ../../rtl/sva/tsr_retry_input_sva.sv
+tsr_fv_retry_input_dut.svh
+tsr_fv_retry_job.svh
 tsr_fv_retry_input.sv

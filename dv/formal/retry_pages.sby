@@ -29,4 +29,7 @@ setundef -anyseq
 ../../rtl/tsr_retry_defs.vh
 ../../rtl/tsr_retry_seq.v
 ../../rtl/tsr_retry_input.v
+tsr_fv_retry_seq_dut.svh
+tsr_fv_retry_input_dut.svh
+tsr_fv_retry_job.svh
 tsr_fv_retry_pages.sv

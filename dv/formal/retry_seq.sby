@@ -30,4 +30,6 @@ setundef -anyseq
 ../../rtl/tsr_retry_fifo.v
 ../../rtl/tsr_retry_seq.v
 ../../rtl/sva/tsr_retry_seq_sva.sv
+tsr_fv_retry_seq_dut.svh
+tsr_fv_retry_job.svh
 tsr_fv_retry_seq.sv

@@ -52,7 +52,6 @@ module tsr_fv_retry_pages #(
   reg [4*JOB_BITS-1:0] queue_reg;
   reg [1:0] queue_head_reg;
   reg [2:0] job_count_reg;
-  reg [JOB_BITS-1:0] push_job;
   wire job_pop;
   wire job_valid = job_count_reg != 3'd0;
   wire [`TSR_RETRY_JOB_CNT_W-1:0] job_count = job_count_reg;
@@ -60,16 +59,11 @@ module tsr_fv_retry_pages #(
   wire queue_push = push && job_count_reg != 3'd4;
   wire [1:0] queue_tail = queue_head_reg + job_count_reg[1:0];
 
-  always @(*) begin
-    push_job = {JOB_BITS{1'b0}};
-    push_job[`TSR_RETRY_JOB_TAG_LSB+:8] = push_tag;
-    push_job[`TSR_RETRY_JOB_OP_LSB+:2] = push_op;
-    push_job[`TSR_RETRY_JOB_SLOT_LSB+:2] = push_slot;
-    push_job[`TSR_RETRY_JOB_WEIGHT_LSB+:6] = push_weight;
-    push_job[`TSR_RETRY_JOB_GAIN_LSB+:8] = push_gain;
-    push_job[`TSR_RETRY_JOB_CELLS_LSB+:15] = push_cells;
-    push_job[`TSR_RETRY_JOB_NO_OUT_BIT] = push_no_out;
-  end
+  wire last_issue;
+  wire beats_done;
+  wire page_len_err;
+
+  `include "tsr_fv_retry_seq_dut.svh"
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -83,112 +77,14 @@ module tsr_fv_retry_pages #(
     end
   end
 
-  wire s_axis_tready;
+  `include "tsr_fv_retry_input_dut.svh"
 
-  wire status_push;
-  wire [`TSR_RETRY_STAT_BITS-1:0] status_data;
-  wire [SLOTS*`TSR_RETRY_K_W-1:0] slot_k;
-  wire [SLOTS*`TSR_RETRY_CELLS_W-1:0] slot_cells;
-  wire run_start;
-  wire [1:0] run_op;
-  wire [14:0] run_cells;
-  wire [5:0] run_weight;
-  wire [7:0] run_gain;
-  wire run_no_out;
-  wire [2:0] run_rd_buf;
-  wire [2:0] run_wr_buf;
-  wire run_abort;
-  wire owe_page;
-  wire [OWED_W-1:0] owed_count;
-  wire last_issue;
-  wire beats_done;
-  wire page_len_err;
-  wire rd_pop;
-  wire issue_valid;
-  wire [59:0] issue_llr;
-  wire [10:0] issue_addr;
-  wire issue_first;
-  wire issue_last;
-  wire issue_use_old;
-  wire issue_write;
-  wire issue_send;
-  wire issue_zero;
-
-  tsr_retry_seq #(
-      .SLOTS(SLOTS)
-  ) u_seq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .job_valid(job_valid),
-      .job_data(job_data),
-      .job_pop(job_pop),
-      .job_count(job_count),
-      .abort_req(abort_req),
-      .status_push(status_push),
-      .status_data(status_data),
-      .status_full(status_full),
-      .slot_k(slot_k),
-      .slot_cells(slot_cells),
-      .run_start(run_start),
-      .run_op(run_op),
-      .run_cells(run_cells),
-      .run_weight(run_weight),
-      .run_gain(run_gain),
-      .run_no_out(run_no_out),
-      .run_rd_buf(run_rd_buf),
-      .run_wr_buf(run_wr_buf),
-      .run_abort(run_abort),
-      .owe_page(owe_page),
-      .last_issue(last_issue),
-      .beats_done(beats_done),
-      .page_len_err(page_len_err),
-      .dp_busy(dp_busy),
-      .flips_sum(flips_sum),
-      .mag_sum(mag_sum)
-  );
-
-  tsr_retry_input u_input (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_axis_tdata(s_axis_tdata),
-      .s_axis_tvalid(s_axis_tvalid),
-      .s_axis_tready(s_axis_tready),
-      .s_axis_tlast(s_axis_tlast),
-      .s_axis_tuser(s_axis_tuser),
-      .run_start(run_start),
-      .run_op(run_op),
-      .run_cells(run_cells),
-      .run_no_out(run_no_out),
-      .run_abort(run_abort),
-      .owe_page(owe_page),
-      .forgive_req(forgive_req),
-      .owed_count(owed_count),
-      .last_issue(last_issue),
-      .beats_done(beats_done),
-      .page_len_err(page_len_err),
-      .rd_head_valid(rd_head_valid),
-      .rd_pop(rd_pop),
-      .out_credit(out_credit),
-      .issue_valid(issue_valid),
-      .issue_llr(issue_llr),
-      .issue_addr(issue_addr),
-      .issue_first(issue_first),
-      .issue_last(issue_last),
-      .issue_use_old(issue_use_old),
-      .issue_write(issue_write),
-      .issue_send(issue_send),
-      .issue_zero(issue_zero)
-  );
-
-  // Submits are checked by the host interface. ABORT and FORGIVE are APB writes, so their
-  // requests come at least two cycles apart.
+  // ABORT and FORGIVE are APB writes, so their requests come at least two cycles apart
   reg request_prev_reg;
   always @(posedge clk) request_prev_reg <= rst_n && (abort_req || forgive_req);
 
   always @(*) begin
     if (rst_n) begin
-      assume (!push || (push_op != 2'd3 && push_slot < SLOTS && push_cells >= CELLS_LOW &&
-          push_cells <= CELLS_HIGH));
       assume (!(abort_req && forgive_req));
       assume (!((abort_req || forgive_req) && request_prev_reg));
     end
@@ -198,13 +94,9 @@ module tsr_fv_retry_pages #(
   wire job_takes = u_input.page_opens;
   wire owed_takes = u_input.owed_open;
 
-  // Running job and whether it took its page
-  reg job_reg;
-  reg [1:0] job_op_reg;
-  reg [14:0] job_cells_reg;
-  reg job_no_out_reg;
-  reg job_last_reg;
-  reg job_aborted_reg;
+  `include "tsr_fv_retry_job.svh"
+
+  // Whether the running job took its page, and the pages owed
   reg taken_reg;
   reg [OWED_W-1:0] owed_reg;
 
@@ -220,24 +112,11 @@ module tsr_fv_retry_pages #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      job_reg   <= 1'b0;
       taken_reg <= 1'b0;
       owed_reg  <= {OWED_W{1'b0}};
     end else begin
-      if (run_start) begin
-        job_reg <= 1'b1;
-        job_op_reg <= run_op;
-        job_cells_reg <= run_cells;
-        job_no_out_reg <= run_no_out;
-        job_last_reg <= 1'b0;
-        job_aborted_reg <= 1'b0;
-        taken_reg <= 1'b0;
-      end else begin
-        if (beats_done) job_reg <= 1'b0;
-        if (run_abort) job_aborted_reg <= 1'b1;
-        if (last_issue) job_last_reg <= 1'b1;
-        if (job_takes) taken_reg <= 1'b1;
-      end
+      if (run_start) taken_reg <= 1'b0;
+      else if (job_takes) taken_reg <= 1'b1;
       if (forgive_req) owed_reg <= {{(OWED_W - 2) {1'b0}}, owes};
       else if (owed_sum[OWED_W+1:OWED_W] != 2'b00) owed_reg <= {OWED_W{1'b1}};
       else owed_reg <= owed_sum[OWED_W-1:0];
@@ -255,18 +134,11 @@ module tsr_fv_retry_pages #(
 
       // Handshake: what each unit's own proof assumes of the other
       a_start_idle : assert (!run_start || !job_reg);
-      a_start_fields :
-      assert (!run_start || (run_op != 2'd3 && run_cells >= CELLS_LOW && run_cells <= CELLS_HIGH));
-      a_run_held :
-      assert (!job_reg || run_start ||
-          (run_op == job_op_reg && run_cells == job_cells_reg && run_no_out == job_no_out_reg));
-      a_abort_window :
-      assert (!run_abort ||
-          (job_reg && !run_start && !last_issue && !job_last_reg && !job_aborted_reg));
-      a_last_window :
-      assert (!last_issue || (job_reg && !run_start && !job_last_reg && !job_aborted_reg));
-      a_done_window :
-      assert (!beats_done || (job_reg && !run_start && (job_last_reg || job_aborted_reg)));
+      a_start_fields : assert (start_fields);
+      a_run_held : assert (run_held);
+      a_abort_window : assert (abort_in_window);
+      a_last_window : assert (last_in_window);
+      a_done_window : assert (done_in_window);
     end
   end
 

@@ -27,85 +27,35 @@ module tsr_fv_retry_datapath_equiv (
   localparam FLIPS_W = `TSR_RETRY_FLIPS_W;
   localparam MAG_W = `TSR_RETRY_MAG_W;
 
-  // Original
-  wire gold_wr_en;
-  wire [ADDR_W-1:0] gold_wr_addr;
-  wire [WORD_W-1:0] gold_wr_data;
-  wire gold_out_valid;
-  wire [LLR_BITS-1:0] gold_out_data;
-  wire gold_out_first;
-  wire gold_out_last;
-  wire gold_busy;
-  wire [FLIPS_W-1:0] gold_flips_sum;
-  wire [MAG_W-1:0] gold_mag_sum;
-
-  tsr_retry_datapath gold (
-      .clk(clk),
-      .rst_n(rst_n),
-      .run_start(run_start),
-      .run_weight(run_weight),
-      .run_gain(run_gain),
-      .issue_valid(issue_valid),
-      .issue_llr(issue_llr),
-      .issue_addr(issue_addr),
-      .issue_first(issue_first),
-      .issue_last(issue_last),
-      .issue_use_old(issue_use_old),
-      .issue_write(issue_write),
-      .issue_send(issue_send),
-      .issue_zero(issue_zero),
-      .old_word(old_word),
-      .wr_en(gold_wr_en),
-      .wr_addr(gold_wr_addr),
-      .wr_data(gold_wr_data),
-      .out_valid(gold_out_valid),
-      .out_data(gold_out_data),
-      .out_first(gold_out_first),
-      .out_last(gold_out_last),
-      .busy(gold_busy),
-      .flips_sum(gold_flips_sum),
-      .mag_sum(gold_mag_sum)
+  // Both copies take the same inputs, and each names its outputs after itself
+`define TSR_FV_DATAPATH_COPY(module_name, copy) \
+  wire copy``_wr_en; \
+  wire [ADDR_W-1:0] copy``_wr_addr; \
+  wire [WORD_W-1:0] copy``_wr_data; \
+  wire copy``_out_valid; \
+  wire [LLR_BITS-1:0] copy``_out_data; \
+  wire copy``_out_first; \
+  wire copy``_out_last; \
+  wire copy``_busy; \
+  wire [FLIPS_W-1:0] copy``_flips_sum; \
+  wire [MAG_W-1:0] copy``_mag_sum; \
+  module_name copy ( \
+      .*, \
+      .wr_en(copy``_wr_en), \
+      .wr_addr(copy``_wr_addr), \
+      .wr_data(copy``_wr_data), \
+      .out_valid(copy``_out_valid), \
+      .out_data(copy``_out_data), \
+      .out_first(copy``_out_first), \
+      .out_last(copy``_out_last), \
+      .busy(copy``_busy), \
+      .flips_sum(copy``_flips_sum), \
+      .mag_sum(copy``_mag_sum) \
   );
 
-  // Mutant
-  wire mutant_wr_en;
-  wire [ADDR_W-1:0] mutant_wr_addr;
-  wire [WORD_W-1:0] mutant_wr_data;
-  wire mutant_out_valid;
-  wire [LLR_BITS-1:0] mutant_out_data;
-  wire mutant_out_first;
-  wire mutant_out_last;
-  wire mutant_busy;
-  wire [FLIPS_W-1:0] mutant_flips_sum;
-  wire [MAG_W-1:0] mutant_mag_sum;
-
-  tsr_retry_datapath_mutant mutant (
-      .clk(clk),
-      .rst_n(rst_n),
-      .run_start(run_start),
-      .run_weight(run_weight),
-      .run_gain(run_gain),
-      .issue_valid(issue_valid),
-      .issue_llr(issue_llr),
-      .issue_addr(issue_addr),
-      .issue_first(issue_first),
-      .issue_last(issue_last),
-      .issue_use_old(issue_use_old),
-      .issue_write(issue_write),
-      .issue_send(issue_send),
-      .issue_zero(issue_zero),
-      .old_word(old_word),
-      .wr_en(mutant_wr_en),
-      .wr_addr(mutant_wr_addr),
-      .wr_data(mutant_wr_data),
-      .out_valid(mutant_out_valid),
-      .out_data(mutant_out_data),
-      .out_first(mutant_out_first),
-      .out_last(mutant_out_last),
-      .busy(mutant_busy),
-      .flips_sum(mutant_flips_sum),
-      .mag_sum(mutant_mag_sum)
-  );
+  `TSR_FV_DATAPATH_COPY(tsr_retry_datapath, gold)
+  `TSR_FV_DATAPATH_COPY(tsr_retry_datapath_mutant, mutant)
+`undef TSR_FV_DATAPATH_COPY
 
   // The first cycle is a reset cycle
   reg started = 1'b0;
@@ -124,26 +74,18 @@ module tsr_fv_retry_datapath_equiv (
       mutant_mag_sum == gold_mag_sum;
 
   // Lemmas for the induction: each stage holds the same beat in both copies while it is valid
-  wire same_valid = mutant.beat_valid_reg == gold.beat_valid_reg &&
-      mutant.acc_valid_reg == gold.acc_valid_reg && mutant.out_valid_reg == gold.out_valid_reg;
-  wire same_beat = !gold.beat_valid_reg || (mutant.beat_llr_reg == gold.beat_llr_reg &&
-                                            mutant.beat_old_reg == gold.beat_old_reg &&
-                                            mutant.beat_weight_reg == gold.beat_weight_reg &&
-                                            mutant.beat_gain_reg == gold.beat_gain_reg &&
-                                            mutant.beat_addr_reg == gold.beat_addr_reg &&
-                                            mutant.beat_first_reg == gold.beat_first_reg &&
-                                            mutant.beat_last_reg == gold.beat_last_reg &&
-                                            mutant.beat_write_reg == gold.beat_write_reg &&
-                                            mutant.beat_send_reg == gold.beat_send_reg);
-  wire same_acc = !gold.acc_valid_reg || (mutant.acc_reg == gold.acc_reg &&
-                                          mutant.acc_gain_reg == gold.acc_gain_reg &&
-                                          mutant.acc_addr_reg == gold.acc_addr_reg &&
-                                          mutant.acc_first_reg == gold.acc_first_reg &&
-                                          mutant.acc_last_reg == gold.acc_last_reg &&
-                                          mutant.acc_write_reg == gold.acc_write_reg &&
-                                          mutant.acc_send_reg == gold.acc_send_reg &&
-                                          mutant.acc_flips_reg == gold.acc_flips_reg &&
-                                          mutant.acc_mag_reg == gold.acc_mag_reg);
+`define TSR_FV_SAME(name) (mutant.name == gold.name)
+  wire same_valid = `TSR_FV_SAME(beat_valid_reg) && `TSR_FV_SAME(acc_valid_reg) &&
+      `TSR_FV_SAME(out_valid_reg);
+  wire same_beat = !gold.beat_valid_reg || (`TSR_FV_SAME(beat_llr_reg) && `TSR_FV_SAME(beat_old_reg) &&
+      `TSR_FV_SAME(beat_weight_reg) && `TSR_FV_SAME(beat_gain_reg) && `TSR_FV_SAME(beat_addr_reg) &&
+      `TSR_FV_SAME(beat_first_reg) && `TSR_FV_SAME(beat_last_reg) && `TSR_FV_SAME(beat_write_reg) &&
+      `TSR_FV_SAME(beat_send_reg));
+  wire same_acc = !gold.acc_valid_reg || (`TSR_FV_SAME(acc_reg) && `TSR_FV_SAME(acc_gain_reg) &&
+      `TSR_FV_SAME(acc_addr_reg) && `TSR_FV_SAME(acc_first_reg) && `TSR_FV_SAME(acc_last_reg) &&
+      `TSR_FV_SAME(acc_write_reg) && `TSR_FV_SAME(acc_send_reg) && `TSR_FV_SAME(acc_flips_reg) &&
+      `TSR_FV_SAME(acc_mag_reg));
+`undef TSR_FV_SAME
 
   // An output task takes the stage lemmas as proven by the stages task and compares three
   // lanes of the output beat, so that the multiplier comparisons are solved side by side
