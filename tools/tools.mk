@@ -20,7 +20,10 @@ EQ_CMD := eqcheck
 SYNTH_RUN = gatesyn --top $(1) $(foreach l,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(l)) \
   $(foreach c,$(ASAP7_DONT_USE),--dont-use '$(c)') --sdc $(3) --same-polarity --threads $(JOBS) \
   $(foreach g,$(5),-G $(g)) -o $(4) -f $(2)
-SYNTH_REPORT = grep -E "FLOW-04[06]" $(1)
+# The timing line must say that the clock is met: a missed clock still exits 0, so it fails here
+SYNTH_REPORT = grep -E "FLOW-04[0-6]" $(1); \
+  grep -q -E "FLOW-040\].* is met with [0-9.]+ ps to spare" $(1) || \
+  { echo "synthesis: $(1) has no met clock in its timing line"; exit 1; }
 
 # simulator options for a random register state of the design at time zero: {seed} {module}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
