@@ -136,7 +136,8 @@ elab:
 	$(call ELAB_CMD,$(RETRY_TOP),$(MACRO_MODELS),$(RETRY_RTL_F)) > $(BUILD)/elab/retry_elab.log 2>&1 || { cat $(BUILD)/elab/retry_elab.log; exit 1; }
 	@tail -n 3 $(BUILD)/elab/retry_elab.log
 
-# Synthesis of the decoder, the read detector and the retry engine at 480 MHz, slow corner
+# Synthesis of the decoder, the read detector and the retry engine at 480 MHz, slow corner.
+# It fails when a top misses the clock by the synthesis estimate of the layout.
 synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_RUN,$(TOP),$(RTL_F),$(SDC),$(SYNTH_DIR)/$(TOP).v,ENGINES=4) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
@@ -196,7 +197,7 @@ pnr-tsr_det_seq: PNR_FLOW_ARGS := PNR_HOLD_BUFFER_PERCENT=100
 pnr-tsr_det_stage: PNR_PARAMS := STAGE=2
 
 # The detector's top is laid out with one stage, set in its own file list, because the full top of
-# 570,000 cells is past what the flow and the final DRC check take on the build machine (see pnr/README.rst)
+# 460,000 cells is past what the flow and the final DRC check take on the build machine (see pnr/README.rst)
 pnr-tsr_det_top: PNR_RTL_F := pnr/tsr_det_one_stage.f
 
 # Its units stay modules through synthesis and layout and are proved one by one, because the proof of

@@ -1,4 +1,4 @@
-# Tsurugi-TPC timing constraints of the decoder and the read detector, for synthesis and layout, ASAP7 units (ps, fF)
+# Tsurugi-TPC timing constraints of the decoder, the read detector and the retry engine, for synthesis and layout, ASAP7 units (ps, fF)
 create_clock -name clk -period 2083 [get_ports clk]
 
 # The neighbours' registers run on clk_ports, a copy of clk that launches and captures at the ports.
