@@ -66,7 +66,7 @@ beat with no page open   accepted and discarded if it has no tuser
 
 A page's length error is known only when the input closes the page, at its tlast or at the next tuser. A page's last output beat and its status wait until then, so after a lost tlast the page's last beat leaves only after the next page has started.
 
-s_axis_tready comes from a register. Besides the cases above, the input holds it low while the pipeline has no room for more rows of the page (the raw ring is full) and while it writes zero samples after an early end. Inside a page it is never low for any other reason. The hand-over of raw slots counts as such room: at every stripe boundary inside the page's H rows, s_axis_tready is low for four or five cycles while the completed slot is passed on and the next one is taken (five when the stripe's last row ends in a short tail word). After the page's last stripe, beats of a page whose tlast is late or lost need no slot, so s_axis_tready stays high until the page closes.
+s_axis_tready comes from a register. Besides the cases above, the input holds it low while the pipeline has no room for more rows of the page (the raw ring is full) and while it writes zero samples after an early end. Inside a page it is never low for any other reason. The hand-over of raw slots counts as such room: at every stripe boundary inside the page's H rows, s_axis_tready is low for four or five cycles while the completed slot is passed on and the next one is taken. After the page's last stripe, beats of a page whose tlast is late or lost need no slot, so s_axis_tready stays high until the page closes.
 
 Output stream
 -------------

@@ -85,7 +85,7 @@ A frame with k = 56 has 294 data beats and a status beat. An aborted job sends n
 
 Frames leave in submission order. m_axis_tready may be held low for any time, and the decoder goes on decoding into its second decision buffer until both are full.
 
-m_axis_tvalid, m_axis_tdata, m_axis_tlast and m_axis_tuser come from registers, and m_axis_tready only enables registers. While m_axis_tready is high the output can send a beat in every cycle, but it packs only 24 bits of symbols a cycle, so a frame streams at about one beat in 2.7 cycles. During a stall it keeps up to four beats ready. Once m_axis_tready has been low for 20 cycles or more with at least four data beats of the frame left, the next four beats transfer in consecutive cycles after it rises. For example, a page buffer that holds m_axis_tready low for the first 100 cycles of every frame receives each frame's first four beats in four consecutive cycles.
+m_axis_tvalid, m_axis_tdata, m_axis_tlast and m_axis_tuser come from registers, and m_axis_tready only enables registers. While m_axis_tready is high the output can send a beat in every cycle, but it packs only 24 bits of symbols a cycle, so a frame streams at about one beat in 2.7 cycles. During a stall it keeps up to four beats ready. Once m_axis_tready has been low for 20 cycles or more with at least four data beats of the frame left, the next four beats transfer in the cycle it rises and the three cycles after it, while it stays high. For example, a page buffer that holds m_axis_tready low for the first 100 cycles of every frame receives each frame's first four beats in four consecutive cycles.
 
 Status word
 -----------
@@ -163,7 +163,7 @@ A frame decodes once it is fully loaded, the engines are free and a decision buf
 Status queue
 ------------
 
-The status queue holds eight words. A frame's status word is queued in the cycle after its status beat transfers on the output. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
+The status queue holds eight words. A status beat that transfers on the output in cycle T has its word pushed at the end of T + 1, so LEVEL and STATUS_AVAIL show it from T + 2. An aborted job has no status beat, so its word is queued when its turn comes in the output order. While the queue is full, the next status beat waits, which holds up the output and then the decoder. Reading STATUS pops the oldest word. Reading it while the queue is empty returns zero, so VALID is clear, and changes nothing.
 
 Abort
 -----
@@ -184,7 +184,7 @@ When the resolution meets a decode start in the same cycle, the start takes effe
 Interrupt
 ---------
 
-irq comes from a register that holds the OR of the enabled causes of the cycle before. It rises in the cycle after an enabled cause is set or a set cause is enabled, and falls in the cycle after the last enabled cause clears or is disabled.
+irq comes from a register that holds the OR of the enabled causes of the cycle before. It rises in the cycle after the first cycle in which IRQ_ST and IRQ_EN show an enabled cause, so a status beat that transfers in cycle T raises it in T + 3, and it falls in the cycle after the first cycle in which they show none.
 
 ======  ============  ===============================================================================
 bit     cause         set by

@@ -85,7 +85,7 @@ Top-level cases
 
 A case is a JSON file in dv/tests/cases that names the jobs, their modes and frames, the stream stalls and any aborts, resets or extra register accesses. dv/gen_case.py turns it into the host script, the input beats and the expected output, status words and extrinsic dumps, all from the model. The testbench tb_top drives the block through a host model on APB, a detector model on the input stream and a page buffer model on the output. The page buffer stalls at random with rare long stalls, toggles m_axis_tready every cycle, or holds it low for the first cycles of every frame (100 unless the case sets another count). The scoreboard compares every output beat and status word, and a monitor compares every extrinsic write of every engine with the model's value for that half-iteration.
 
-The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, frames that lose their tlast or carry a tuser beat inside (err_tlast_missing, err_tuser_mid_frame), aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows, and that every status word is queued in the cycle after its status beat. It counts the sample buffers held exactly as that chapter does, so the frame of a job aborted before the frame opened holds none, and it fails a run in which the input takes a beat between frames while both buffers are held and the waiting job is not aborted. The job tracker follows a frame closed by a tuser beat and the held beat that opens the next frame. The model's framing decides which beats each job receives, so a case whose frames are cut short or merged checks the tag, mode and status of every later frame. The tracker cannot tell when the input takes a held beat that also carries tlast, so no top-level case sends one. In the cases out_ready_frame_hold and out_ready_short_hold (a hold of 20 cycles) the page buffer checks that the first four beats after every hold transfer in consecutive cycles, and out_ready_toggle toggles m_axis_tready every cycle.
+The cases cover every n mod 4, r = 3, 5 and 7, p = 3, 4 and 5, caps from 1 to 16 with and without early stop, the bypass, zero samples, a noise sweep, back-to-back frames of different modes, a full status queue and job queue, length errors, junk before tuser, frames that lose their tlast or carry a tuser beat inside (err_tlast_missing, err_tuser_mid_frame), aborts in each job state and at decode start and end, resets while loading, decoding and outputting, and random host traffic with random aborts, resets and stalls. The testbench also checks that every stall of the input between frames has a cause that the interface chapter allows, and that every status word is pushed at the end of the cycle after its status beat. It counts the sample buffers held exactly as that chapter does, so the frame of a job aborted before the frame opened holds none, and it fails a run in which the input takes a beat between frames while both buffers are held and the waiting job is not aborted. The job tracker follows a frame closed by a tuser beat and the held beat that opens the next frame. The model's framing decides which beats each job receives, so a case whose frames are cut short or merged checks the tag, mode and status of every later frame. The tracker cannot tell when the input takes a held beat that also carries tlast, so no top-level case sends one. In the cases out_ready_frame_hold and out_ready_short_hold (a hold of 20 cycles) the page buffer checks that the first four beats after every hold transfer in consecutive cycles, and out_ready_toggle toggles m_axis_tready every cycle.
 
 A status monitor keeps its own count of the status queue from the ports, a word for every status beat and one less for every STATUS read that returns VALID. It leaves out the words of aborted jobs, which come without a beat, so a count of eight always means a full queue. After every STATUS read of a full queue, in every case, a status beat must not transfer in the next cycle. If the frame's data beats had all left before the read and m_axis_tready is high two cycles after it, the status beat must transfer in exactly that cycle. The case host_status_full_beat fills the queue with eight words, lets the ninth frame's data beats leave, reads STATUS once and fails unless that beat was timed.
 
