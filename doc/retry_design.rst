@@ -166,7 +166,7 @@ zero fill or READOUT                             as above, by whether the output
 
 For example, a START aborted in the middle of its page with output on sees run_abort in cycle x, issues its close beat in x + 1 with a free credit, gives beats_done in x + 2 and pushes its ABORTED status in x + 5, once the close beat has left the datapath. The rest of its page is dropped at one beat a cycle from x on.
 
-A START or COMBINE aborted in the queue owes its page when it retires, and so does a COMBINE with a mode error. The input keeps the owed count (8 bits, saturating). While the count is above zero and no page is open, the next tuser beat at the skid head is taken as the start of a dropped page and the count falls by one. A FORGIVE pulse clears the count, and a page owed in the same cycle survives it.
+A START or COMBINE aborted in the queue owes its page when it retires, and so does a COMBINE with a mode error. The input keeps the owed count (8 bits, saturating). While the count is above zero and no page is open, the next tuser beat at the skid head is taken as the start of a dropped page and the count falls by one. A write of 1 to FORGIVE bit 0 drives forgive_req straight from the access phase, without a register, and the count is cleared at the end of that cycle. A page owed in the same cycle survives it. For example, when a COMBINE waiting for its page is aborted by a write in access cycle a and FORGIVE is written in a + 2, the abort owes the page in a + 2, the forgiveness meets it there and LEVEL shows one owed page.
 
 Reset
 -----
@@ -188,7 +188,7 @@ Each unit has a bound checker in rtl/sva, listed in dv/retry_checkers.f. Most of
 =======================  =====================================================================================================
 checker                  holds
 =======================  =====================================================================================================
-tsr_retry_apb_regs_sva   read data of every offset, pslverr, submit taken or refused and the queued job's fields, queue and status FIFO levels, abort and forgive pulses a cycle after their writes, irq as the OR of the enabled causes
+tsr_retry_apb_regs_sva   read data of every offset, pslverr, submit taken or refused and the queued job's fields, queue and status FIFO levels, abort_req a cycle after its write and forgive_req in the write's access phase, irq as the OR of the enabled causes
 tsr_retry_seq_sva        the map is a permutation and the identity after reset and changes only by a commit, the slot table equals the outcomes of the retired jobs, a commit only after the beats are done and the datapath drained and only for a clean pass, a START that does not commit empties its slot, a job never reads the buffer it writes, run_start, run_abort and owe_page exactly when due, statuses in pop order with the right flags, k, FLIPS and MAG
 tsr_retry_input_sva      the skid holds at most two beats and tready is high when it holds fewer than two, a drop never waits, a tuser beat with no job and no owed page is held, pages open and end by the framing rules, every issued beat has the right address, marks, kind and LLRs, a beat issues only with its old word and its credit, beats_done once a job with the right length error, the owed count
 tsr_retry_reader_sva     reads only for a job with words left, in address order, from the job's buffer, one a cycle while there is room, none after reset, no FIFO overflow, a flush empties the FIFO, words leave in the order they were read

@@ -266,22 +266,22 @@ module tsr_retry_apb_regs #(
     end
   end
 
-  // Abort and forgive pulses, one cycle after the access phase
+  // Abort pulse, one cycle after the access phase
   reg abort_reg;
-  reg forgive_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      abort_reg   <= 1'b0;
-      forgive_reg <= 1'b0;
+      abort_reg <= 1'b0;
     end else begin
-      abort_reg   <= sel_write[SEL_ABORT] && s_apb_pwdata[0];
-      forgive_reg <= sel_write[SEL_FORGIVE] && s_apb_pwdata[0];
+      abort_reg <= sel_write[SEL_ABORT] && s_apb_pwdata[0];
     end
   end
 
   assign abort_req   = abort_reg;
-  assign forgive_req = forgive_reg;
+
+  // FORGIVE is not registered. It must clear the owed count at the end of its own access phase,
+  // where it can meet an abort resolved in the same cycle.
+  assign forgive_req = sel_write[SEL_FORGIVE] && s_apb_pwdata[0];
 
   // Interrupt causes
   reg  [CAUSES-1:0] irq_sticky_reg;

@@ -210,19 +210,15 @@ module tsr_retry_apb_regs_sva #(
     end
   end
 
-  // Abort and forgive follow their writes by one cycle
+  // Abort follows its write by one cycle, forgive comes with its write
   logic abort_q;
-  logic forgive_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abort_q   <= 1'b0;
-      forgive_q <= 1'b0;
-    end else begin
-      abort_q   <= write && offset == REG_ABORT && s_apb_pwdata[0];
-      forgive_q <= write && offset == REG_FORGIVE && s_apb_pwdata[0];
-    end
+    if (!rst_n) abort_q <= 1'b0;
+    else abort_q <= write && offset == REG_ABORT && s_apb_pwdata[0];
   end
+
+  wire forgive_now = write && offset == REG_FORGIVE && s_apb_pwdata[0];
 
   // Read data of every offset
   logic [31:0] read_expected;
@@ -371,8 +367,8 @@ module tsr_retry_apb_regs_sva #(
   else $error("abort_req %b, expected %b", $sampled(abort_req), $sampled(abort_q));
 
   a_forgive :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> forgive_req == forgive_q)
-  else $error("forgive_req %b, expected %b", $sampled(forgive_req), $sampled(forgive_q));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> forgive_req == forgive_now)
+  else $error("forgive_req %b, expected %b", $sampled(forgive_req), $sampled(forgive_now));
 
   // Interrupt: the OR of the enabled causes, from the flops of this cycle
   a_irq :
