@@ -79,14 +79,22 @@ module tsr_fv_retry_pages #(
 
   `include "tsr_fv_retry_input_dut.svh"
 
-  // ABORT and FORGIVE are APB writes, so their requests come at least two cycles apart
-  reg request_prev_reg;
-  always @(posedge clk) request_prev_reg <= rst_n && (abort_req || forgive_req);
+  // ABORT and FORGIVE are APB writes two cycles or more apart. abort_req comes a cycle after its
+  // write and forgive_req with its own, so a FORGIVE written right after an ABORT gives
+  // forgive_req in the cycle after abort_req, and every other pair is two cycles or more apart.
+  reg abort_prev_reg;
+  reg forgive_prev_reg;
+
+  always @(posedge clk) begin
+    abort_prev_reg   <= rst_n && abort_req;
+    forgive_prev_reg <= rst_n && forgive_req;
+  end
 
   always @(*) begin
     if (rst_n) begin
       assume (!(abort_req && forgive_req));
-      assume (!((abort_req || forgive_req) && request_prev_reg));
+      assume (!(abort_req && (abort_prev_reg || forgive_prev_reg)));
+      assume (!(forgive_req && forgive_prev_reg));
     end
   end
 
@@ -143,8 +151,8 @@ module tsr_fv_retry_pages #(
   end
 
   // Reachability: a job aborted before its page owes it, an owed page dropped while a job waits,
-  // a COMBINE owing its page for a mode error, a job taking a page after a forgive, and an abort
-  // resolved in the queue
+  // a COMBINE owing its page for a mode error, a job taking a page after a forgive, a forgive
+  // right after an abort that owes a page, and an abort resolved in the queue
   reg forgiven_reg;
 
   always @(posedge clk) begin
@@ -157,6 +165,7 @@ module tsr_fv_retry_pages #(
       c_owed_drop : cover (owed_takes && job_input && !taken_reg);
       c_mode_owe : cover (owe_page && status_data[`TSR_RETRY_STAT_MODE_ERR_BIT]);
       c_forgive : cover (forgiven_reg && job_takes);
+      c_forgive_abort : cover (forgive_req && abort_prev_reg && abort_owes);
       c_queued_abort : cover (owe_page && status_data[`TSR_RETRY_STAT_ABORTED_BIT]);
     end
   end
