@@ -435,6 +435,48 @@ def test_dr12_page_never_comes_then_forgive():
     assert [flags(w) for w, _, _ in words] == [{"ABORTED"}, {"COMMITTED"}]
 
 
+def forgive_meet_setup(slots=2):
+    block = model.RetryModel(slots)
+    run_pass(block, START, 0, random_llr(36, 1), no_out=1, tag=1)
+    statuses(block)
+    block.submit(COMBINE, 0, 16, 128, 36, 0, 2)
+    assert block.run.phase == "wait" and block.level() == 0
+    return block
+
+
+def test_forgive_in_the_abort_cycle_keeps_the_page_owed():
+    block = forgive_meet_setup()
+    block.abort(forgive=True)
+    assert block.level() >> 16 == 1
+    block.submit(START, 1, 16, 128, 36, 0, 3)
+    dropped, taken = random_llr(36, 2), random_llr(36, 3)
+    block.offer(page(dropped) + page(taken))
+    words = statuses(block)
+    assert [w for w, _, _ in words] == [model.status_word(2, COMBINE, 0, 1, aborted=True),
+                                        model.status_word(3, START, 1, 1, committed=True)]
+    assert np.array_equal(out_cells(block.output, 36), model.output(model.contribution(taken, 16), 128))
+    assert block.level() == 0 and block.slot_word(0) == 1 | 36 << 16 and block.slot_word(1) == 1 | 36 << 16
+
+
+def test_forgive_in_the_abort_cycle_clears_older_owed_pages():
+    block = forgive_meet_setup(1)
+    block.abort()
+    statuses(block)
+    block.submit(COMBINE, 0, 16, 128, 36, 0, 3)
+    assert block.level() >> 16 == 1
+    block.abort(forgive=True)
+    assert block.level() >> 16 == 1
+
+
+def test_forgive_after_the_abort_clears_its_page():
+    block = forgive_meet_setup()
+    block.abort()
+    block.forgive()
+    assert block.level() >> 16 == 0
+    block.offer(page(random_llr(36, 2)))
+    assert block.level() >> 16 == 0 and block.in_state == "held"
+
+
 def test_dr12_abort_queued_job_owes_and_held_beat_is_dropped():
     block = model.RetryModel(2)
     for tag in range(1, 5):

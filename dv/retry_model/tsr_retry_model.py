@@ -406,8 +406,14 @@ class RetryModel:
         self._settle()
         return 0
 
-    def abort(self):
-        """An ABORT write, resolved at once (the block must be quiescent)."""
+    def abort(self, forgive=False):
+        """An ABORT write, resolved at once (the block must be quiescent).
+
+        forgive adds a FORGIVE that acts in the cycle in which the abort resolves. It clears the count
+        as it stood, and the page that the abort owes in that cycle survives.
+        """
+        if forgive:
+            self.owed = 0
         run = self.run
         if run is not None and run.phase in ("wait", "page", "fill") and not run.job.aborted:
             self._abort_running(run)
