@@ -34,7 +34,11 @@ A step is a string or an object with one key:
   write         {"addr", "data", "strb"}: one register write, pstrb in hex
                 (f); a write to SUBMIT submits the staged job
   abort         an abort after a quiet, or with {"sync": false} at once, which
-                only an abort inside a held zero fill or held READOUT may use
+                only an abort inside a held zero fill or held READOUT may use.
+                With {"then": "forgive" or "LEVEL", "gap": N} the next APB
+                access follows with its access phase N cycles (2 or more)
+                after the abort's, and the abort must land on a job that
+                waits for its page
   forgive
   sink, stall   backpressure modes of the testbench
   reset         {"cycles", "mid", "setup"}: a reset at a quiescent point, or
@@ -318,6 +322,49 @@ class CaseBuilder:
         self.emit("abort")
         self.unsynced()
 
+    def abort_then(self, then, gap=2):
+        """An abort and the next APB access, a FORGIVE or a LEVEL read, gap cycles after it.
+
+        The abort resolves two cycles after its access phase. A FORGIVE in that cycle clears the
+        count and keeps the page the abort owes there, and a LEVEL read in that cycle still shows the
+        state before the abort. Whatever the abort sets off after that (a status, the next job) has no
+        fixed cycle, so a later LEVEL read checks the owed count alone.
+        """
+        gap = int(gap)
+        if gap < 2:
+            raise CaseError(f"abort then {then} {gap} cycles later: APB accesses are 2 cycles apart or more")
+        if then not in ("forgive", "LEVEL"):
+            raise CaseError(f"abort then {then}: forgive or LEVEL")
+        self.sync()
+        run = self.model.run
+        if run is None or run.phase != "wait" or run.job.aborted:
+            raise CaseError("abort then an access: the abort must land on a running job that waits for its page")
+        owed = min(self.model.owed + 1, model.OWED_MAX)
+        self.emit("abort")
+        if then == "forgive":
+            if gap == 2:
+                self.model.abort(forgive=True)
+                owed = 1
+            else:
+                self.model.abort()
+            if self.model.owed != owed:
+                raise CaseError("abort then forgive: another page is owed near the abort")
+            if gap > 2:
+                self.model.forgive()
+            self.emit(f"gap {gap}")
+            self.emit("forgive")
+        else:
+            if gap == 2:
+                data, mask = self.model.level(), 0xFFFFFFFF
+            else:
+                data, mask = owed << 16, 0x00FF0000
+            self.model.abort()
+            if self.model.owed != owed:
+                raise CaseError("abort then LEVEL: another page is owed near the abort")
+            self.emit(f"gap {gap}")
+            self.emit(f"read {model.REG_LEVEL:03x} {data & mask:08x} {mask:08x} 0")
+        self.unsynced()
+
     def forgive(self):
         self.sync()
         self.model.forgive()
@@ -580,7 +627,10 @@ class CaseBuilder:
         elif name == "write":
             self.write(args["addr"], int(str(args["data"]), 16), int(str(args.get("strb", "f")), 16))
         elif name == "abort":
-            self.abort(args.get("sync", True))
+            if "then" in args:
+                self.abort_then(args["then"], args.get("gap", 2))
+            else:
+                self.abort(args.get("sync", True))
         elif name == "forgive":
             self.forgive()
         elif name == "sink":

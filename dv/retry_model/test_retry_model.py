@@ -655,6 +655,30 @@ def test_generator_puts_quiet_before_abort_and_state_reads():
     assert lines[-3].startswith("quiet") and lines[-4] == "abort"
 
 
+def test_generator_times_the_access_after_an_abort():
+    def lines_after(then, gap):
+        builder = gen.CaseBuilder(2, seed=1)
+        builder.submit("START", 0, cells=24, no_out=1)
+        builder.page(cells=24)
+        builder.status()
+        builder.submit("COMBINE", 0, cells=24)
+        builder.abort_then(then, gap)
+        builder.read("LEVEL")
+        return builder.script[builder.script.index("abort"):]
+
+    assert lines_after("forgive", 2)[:3] == ["abort", "gap 2", "forgive"]
+    assert lines_after("forgive", 2)[-1] == "read 024 00010100 ffffffff 0"
+    assert lines_after("forgive", 3)[-1] == "read 024 00000100 ffffffff 0"
+    assert lines_after("LEVEL", 2)[:3] == ["abort", "gap 2", "read 024 00000000 ffffffff 0"]
+    assert lines_after("LEVEL", 4)[:3] == ["abort", "gap 4", "read 024 00010000 00ff0000 0"]
+    builder = gen.CaseBuilder(2, seed=1)
+    with pytest.raises(gen.CaseError):
+        builder.abort_then("forgive", 2)
+    builder.submit("START", 0, cells=24, no_out=1)
+    with pytest.raises(gen.CaseError):
+        builder.abort_then("forgive", 1)
+
+
 def test_generator_submits_beyond_the_queue_need_quiet_only_when_unsure():
     builder = gen.CaseBuilder(1, seed=1)
 

@@ -59,6 +59,12 @@ module tb_retry_host #(
   int unsigned overlap_setup_cycle = 0;
   int unsigned overlap_waits = 0;
 
+  // A gap command times the next register access from the access before it: its access phase
+  // comes exactly that many cycles after the other's
+  int unsigned gap_cycles = 0;
+  int unsigned last_access_cycle = 0;
+  bit last_was_access = 1'b0;
+
   tb_apb_master #(.NAME("host")) u_apb (.*);
 
   task automatic load(input string dir);
@@ -148,6 +154,50 @@ module tb_retry_host #(
       );
   endfunction
 
+  // Setup phase of a timed access, one cycle before its access phase. The host loop leaves out its
+  // idle cycle before such an access, so a gap of 2 runs the two transfers back to back.
+  task automatic align_gap(output bit gapped);
+    gapped = gap_cycles != 0;
+    if (!gapped) return;
+    if (clk !== 1'b0) @(negedge clk);
+    if (tb_pkg::cycle + 1 > last_access_cycle + gap_cycles) begin
+      script_error($sformatf(
+                   "gap %0d: the access after cycle %0d can set up only in cycle %0d",
+                   gap_cycles,
+                   last_access_cycle,
+                   tb_pkg::cycle
+                   ));
+      return;
+    end
+    while (tb_pkg::cycle + 1 < last_access_cycle + gap_cycles) @(negedge clk);
+  endtask
+
+  function automatic void check_gap(string what, bit gapped);
+    if (gapped) begin
+      if (tb_pkg::cycle - last_access_cycle != gap_cycles)
+        script_error($sformatf(
+                     "%s had its access phase in cycle %0d, %0d cycles after the one before, expected %0d",
+                     what,
+                     tb_pkg::cycle,
+                     tb_pkg::cycle - last_access_cycle,
+                     gap_cycles
+                     ));
+      else
+        note($sformatf(
+             "%s: access phase %0d cycles after the access in cycle %0d",
+             what,
+             gap_cycles,
+             last_access_cycle
+             ));
+    end
+    gap_cycles = 0;
+    last_access_cycle = tb_pkg::cycle;
+  endfunction
+
+  function automatic bit single_access(string op);
+    return op == "write" || op == "read" || op == "abort" || op == "forgive";
+  endfunction
+
   // Register access with its pslverr checked
   task automatic write_register(input logic [11:0] addr, input logic [31:0] data,
                                 input logic error = 1'b0, input logic [3:0] strobe = 4'hf);
@@ -155,12 +205,15 @@ module tb_retry_host #(
     logic [31:0] unused;
     int unsigned waits;
     bit aligned;
+    bit gapped;
 
     align_setup(aligned);
+    align_gap(gapped);
     if (u_apb.filler != null) u_apb.pprot <= 3'(u_apb.filler.next());
     u_apb.setup(1'b1, addr, data, strobe);
     u_apb.access(unused, slverr, waits);
     if (aligned) check_overlap($sformatf("write of %03h", addr), waits);
+    check_gap($sformatf("write of %03h", addr), gapped);
     u_apb.finish();
     if (slverr !== error)
       script_error($sformatf(
@@ -177,11 +230,14 @@ module tb_retry_host #(
     logic irq_seen;
     int unsigned waits;
     bit aligned;
+    bit gapped;
 
     align_setup(aligned);
+    align_gap(gapped);
     u_apb.setup(1'b0, addr, u_apb.fill(), 4'h0);
     u_apb.access(data, slverr, waits);
     if (aligned) check_overlap($sformatf("read of %03h", addr), waits);
+    check_gap($sformatf("read of %03h", addr), gapped);
     irq_seen = irq;
     u_apb.finish();
     if (slverr !== error)
@@ -441,6 +497,10 @@ module tb_retry_host #(
     string op = command.words[0];
 
     current_line = command.line;
+    if (gap_cycles != 0 && !single_access(op)) begin
+      script_error({"gap: ", op, " is no single register access"});
+      return;
+    end
     case (op)
       "slots": begin
         if (arguments(command, "d", values) && values[0] != SLOTS)
@@ -505,6 +565,13 @@ module tb_retry_host #(
       end
       "status": if (arguments(command, "hdd", values)) check_status(values);
       "abort": if (arguments(command, "", values)) write_register(AddrAbort, 32'h1);
+      "gap": begin
+        if (arguments(command, "d", values)) begin
+          if (values[0] < 2) script_error("gap: two register accesses are 2 cycles apart or more");
+          else if (!last_was_access) script_error("gap: the command before is no register access");
+          else gap_cycles = int'(values[0]);
+        end
+      end
       "forgive": if (arguments(command, "", values)) write_register(AddrForgive, 32'h1);
       "sink", "stall": begin
         if (arguments(command, "d", values)) begin
@@ -563,6 +630,7 @@ module tb_retry_host #(
       end
       default: script_error({"unknown command ", op});
     endcase
+    last_was_access = single_access(op) || op == "submit" || op == "status";
   endtask
 
   initial begin
@@ -571,7 +639,7 @@ module tb_retry_host #(
     u_apb.filler = rng;
     wait (rst_n);
     foreach (script[i]) begin
-      @(posedge clk);
+      if (script[i].words[0] != "gap" && gap_cycles == 0) @(posedge clk);
       run_command(script[i]);
       if (error_count != 0) break;
       if (script[i].words[0] == "end") begin
