@@ -347,7 +347,7 @@ Top-level cases
 
 A case is a JSON file in dv/tests/cases whose name begins with ``retry_``. It lists the jobs, pages, cuts, aborts, resets, register accesses and sink and source modes in order, and dv/retry_gen_case.py runs the same steps through the model and writes a script for the testbench, the input beats and the expected output beats. Where an outcome depends on how far the block has got, the script waits until the block is quiet, so the model and the block agree exactly. The testbench tb_retry_top plays the script through an APB host, a source with random stalls and a page buffer with backpressure that compares every output beat, checks every status word, FLIPS, MAG and register read, counts the reads and writes at every RAM macro pin, and stops at a cycle watchdog. A case can start the block from random register contents. The runner builds the testbench once for each slot count that the cases ask for, from one to four.
 
-The 57 cases cover, among others: pass-through at unit weight and gain; START, COMBINE, COMBINE and READOUT on one slot; NO_OUT passes and one READOUT; both slots with different weights and gains (DR-15); k reaching 16 and staying there; CELLS of 12, 13, 6,144, 23,814 and 24,576 and every length of a partial last beat; every row of the error table; DR-11, DR-12 and DR-13 (section "Retry engine" of the design review); a full job queue and a full status FIFO; every op against every outcome at one and two slots; the owed count at 255 and FORGIVE; byte strobes; resets in mid-pass, in mid-readout, with the output stalled, of one and two cycles in mid-page, each with an APB access and an offered beat in the first cycle after it; random job mixes at one and two slots; and three and four slots. The figure cases print the cycles a page of back-to-back COMBINEs of 1,985 beats (retry_throughput) and of back-to-back STARTs and READOUTs (retry_throughput_ops), the latency from an input beat to its output beat (retry_latency), the reads and writes of each op (retry_access), and the chip enables and the register changes of the sequencer, input, reader, datapath, store and output in 10,000 idle cycles from a random start (retry_idle, with a probe bound into those units), and each fails when its figure misses the specification's target. The same cases run in Verilator for coverage.
+The 62 cases cover, among others: pass-through at unit weight and gain; START, COMBINE, COMBINE and READOUT on one slot; NO_OUT passes and one READOUT; both slots with different weights and gains (DR-15); k reaching 16 and staying there; CELLS of 12, 13, 6,144, 23,814 and 24,576 and every length of a partial last beat; every row of the error table; DR-11, DR-12 and DR-13 (section "Retry engine" of the design review); a full job queue and a full status FIFO; every op against every outcome at one and two slots; the owed count at 255 and FORGIVE; byte strobes; resets in mid-pass, in mid-readout, with the output stalled, of one and two cycles in mid-page, each with an APB access and an offered beat in the first cycle after it; random job mixes at one and two slots; and three and four slots. Five cases time an abort against the register access right after it, with a ``gap`` line in the script that puts the access phase of that access 2, 3 or 4 cycles after the abort's (retry_abort_forgive_meet, retry_abort_forgive_owed and retry_abort_forgive_timing, and the first and last at one slot as well). The abort lands on a COMBINE that waits for its page. A FORGIVE in the cycle in which the abort resolves must leave exactly that page owed, even with an older page owed before, so the drive's page for the aborted job is dropped and the next job takes the page after it. A LEVEL read in that cycle shows no owed page yet, one read a cycle or two later shows it, and a FORGIVE a cycle or two later clears it. The figure cases print the cycles a page of back-to-back COMBINEs of 1,985 beats (retry_throughput) and of back-to-back STARTs and READOUTs (retry_throughput_ops), the latency from an input beat to its output beat (retry_latency), the reads and writes of each op (retry_access), and the chip enables and the register changes of the sequencer, input, reader, datapath, store and output in 10,000 idle cycles from a random start (retry_idle, with a probe bound into those units), and each fails when its figure misses the specification's target. The same cases run in Verilator for coverage.
 
 Formal proofs
 ~~~~~~~~~~~~~
