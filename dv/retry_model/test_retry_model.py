@@ -435,6 +435,48 @@ def test_dr12_page_never_comes_then_forgive():
     assert [flags(w) for w, _, _ in words] == [{"ABORTED"}, {"COMMITTED"}]
 
 
+def forgive_meet_setup(slots=2):
+    block = model.RetryModel(slots)
+    run_pass(block, START, 0, random_llr(36, 1), no_out=1, tag=1)
+    statuses(block)
+    block.submit(COMBINE, 0, 16, 128, 36, 0, 2)
+    assert block.run.phase == "wait" and block.level() == 0
+    return block
+
+
+def test_forgive_in_the_abort_cycle_keeps_the_page_owed():
+    block = forgive_meet_setup()
+    block.abort(forgive=True)
+    assert block.level() >> 16 == 1
+    block.submit(START, 1, 16, 128, 36, 0, 3)
+    dropped, taken = random_llr(36, 2), random_llr(36, 3)
+    block.offer(page(dropped) + page(taken))
+    words = statuses(block)
+    assert [w for w, _, _ in words] == [model.status_word(2, COMBINE, 0, 1, aborted=True),
+                                        model.status_word(3, START, 1, 1, committed=True)]
+    assert np.array_equal(out_cells(block.output, 36), model.output(model.contribution(taken, 16), 128))
+    assert block.level() == 0 and block.slot_word(0) == 1 | 36 << 16 and block.slot_word(1) == 1 | 36 << 16
+
+
+def test_forgive_in_the_abort_cycle_clears_older_owed_pages():
+    block = forgive_meet_setup(1)
+    block.abort()
+    statuses(block)
+    block.submit(COMBINE, 0, 16, 128, 36, 0, 3)
+    assert block.level() >> 16 == 1
+    block.abort(forgive=True)
+    assert block.level() >> 16 == 1
+
+
+def test_forgive_after_the_abort_clears_its_page():
+    block = forgive_meet_setup()
+    block.abort()
+    block.forgive()
+    assert block.level() >> 16 == 0
+    block.offer(page(random_llr(36, 2)))
+    assert block.level() >> 16 == 0 and block.in_state == "held"
+
+
 def test_dr12_abort_queued_job_owes_and_held_beat_is_dropped():
     block = model.RetryModel(2)
     for tag in range(1, 5):
@@ -611,6 +653,30 @@ def test_generator_puts_quiet_before_abort_and_state_reads():
     assert lines[lines.index("abort") - 1].startswith("quiet")
     assert lines[-2].startswith("read 024") and lines[-1].startswith("read 000")
     assert lines[-3].startswith("quiet") and lines[-4] == "abort"
+
+
+def test_generator_times_the_access_after_an_abort():
+    def lines_after(then, gap):
+        builder = gen.CaseBuilder(2, seed=1)
+        builder.submit("START", 0, cells=24, no_out=1)
+        builder.page(cells=24)
+        builder.status()
+        builder.submit("COMBINE", 0, cells=24)
+        builder.abort_then(then, gap)
+        builder.read("LEVEL")
+        return builder.script[builder.script.index("abort"):]
+
+    assert lines_after("forgive", 2)[:3] == ["abort", "gap 2", "forgive"]
+    assert lines_after("forgive", 2)[-1] == "read 024 00010100 ffffffff 0"
+    assert lines_after("forgive", 3)[-1] == "read 024 00000100 ffffffff 0"
+    assert lines_after("LEVEL", 2)[:3] == ["abort", "gap 2", "read 024 00000000 ffffffff 0"]
+    assert lines_after("LEVEL", 4)[:3] == ["abort", "gap 4", "read 024 00010000 00ff0000 0"]
+    builder = gen.CaseBuilder(2, seed=1)
+    with pytest.raises(gen.CaseError):
+        builder.abort_then("forgive", 2)
+    builder.submit("START", 0, cells=24, no_out=1)
+    with pytest.raises(gen.CaseError):
+        builder.abort_then("forgive", 1)
 
 
 def test_generator_submits_beyond_the_queue_need_quiet_only_when_unsure():
