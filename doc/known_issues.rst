@@ -29,7 +29,7 @@ retry accuracy margin               the retry engine's sign errors after three p
 retry gain figure                   at 4.5 dB one pass leaves 71 of 100 frames undecoded and two passes already decode all of them, so the three-pass figure has a wide margin and would not show a small loss in the combining. Three passes still decode 100 of 100 down to 1.0 dB on the search seeds
 retry access in reset               in the first cycle of a reset a beat already in the datapath or a prefetch can still read or write a buffer, because the valid registers clear only at that edge. It costs nothing, because a reset empties every slot
 retry idle register probe           the probe of make test that counts register changes in the idle window lists each unit's registers by hand, so a register added to a unit later is watched only once it is added to the probe
-retry proof assumptions             the retry engine's page and sequencer proofs assume that the job queue holds only accepted submits and that ABORT and FORGIVE requests come at least two cycles apart, which the host interface does and its checker asserts in simulation, but no proof covers. The sequencer and datapath equivalence proofs of the mutant rows start from reset and run at two slots only
+retry proof assumptions             the retry engine's page and sequencer proofs assume that the job queue holds only accepted submits and that the ABORT and FORGIVE requests keep the spacing of their register writes (a FORGIVE written right after an ABORT comes in the cycle after the abort request, any other two requests at least two cycles apart), which the host interface does and its checker asserts in simulation, but no proof covers. The sequencer and datapath equivalence proofs of the mutant rows start from reset and run at two slots only
 retry gate-level checks             make gatesim runs the retry engine's reset test and eight cases on the synthesized netlist with two slots, checked at the ports and the RAM macro pins. The bound checkers and the idle register probe look inside the RTL and are left out, and the cases with random start values or other slot counts do not run on the netlist
 CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. It generates each case once, compiles each simulator testbench once and reuses one Verilator build of tb_top for the smoke set and for coverage. A run of .ci/run on a clean clone of the released tree took 984 s in make ci against the ten minutes aimed at, mostly in the two Verilator builds that hold the whole decoder (tb_top and the chained testbench, which now also holds the read detector and the retry engine). The times of each target are in the verification plan, section Continuous integration
 ==================================  ==============================================================

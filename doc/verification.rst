@@ -415,6 +415,7 @@ cov_readout_mode_error                  a READOUT fails the mode check          
 cov_readout_abort_before_beats          a READOUT is aborted before its first beat                             retry_outcomes_s1, retry_outcomes_s2
 cov_readout_abort_in_beats              a READOUT is aborted after its first beat                              retry_outcomes_s1, retry_outcomes_s2
 cov_owed_forgiven                       a FORGIVE write finds pages owed                                       retry_dr12_forgive
+cov_forgive_meets_abort                 a FORGIVE write acts in the cycle an abort resolves                    retry_abort_forgive_meet
 cov_owed_at_max                         the owed count stands at 255                                           retry_owed_saturate
 cov_k_reaches_16                        a COMBINE commits on a slot with k = 15                                retry_k16
 cov_k_stays_16                          a COMBINE commits on a slot with k = 16                                retry_k16

@@ -185,6 +185,8 @@ module tsr_retry_cover #(
   // Owed pages, pass count and status FIFO
   cov_owed_forgiven :
   cover property (@(posedge clk) live && forgive_req && owed_count != '0);
+  cov_forgive_meets_abort :
+  cover property (@(posedge clk) live && forgive_req && run_abort);
   cov_owed_at_max :
   cover property (@(posedge clk) live && owed_count == '1);
   cov_k_reaches_16 :
