@@ -28,7 +28,7 @@ GENERATOR = "det_gen_case.py"
 CASE_TIMEOUT = 1800
 
 # Lines of a case's log that carry a figure, repeated in the summary
-FIGURE_LINE = re.compile(r"^(?:(?:throughput|latency|enables): .*|\[\d+\] no RAM chip enable in .*)$", re.M)
+FIGURE_LINE = re.compile(r"^(?:(?:throughput|latency|enables|rate): .*|\[\d+\] no RAM chip enable in .*)$", re.M)
 
 
 def load_cases(names):

@@ -51,16 +51,17 @@ module tb_det_stall_monitor (
   // pulse follows the closing beat by a cycle, and the output's beat comes
   // from a register).
   localparam int CloseLag = 2;
-  // Output rate inside a stripe: idle cycles allowed between two beats of one
-  // stripe with m_axis_tready high throughout
-  localparam int IdleMax = 3;
+  // Idle cycles the output may take after its previous beat or after a cycle with
+  // m_axis_tready low, ahead of a beat that opens a stripe or of the page's last
+  // beat. The rate rule allows no idle cycle ahead of any other beat.
+  localparam int QuietMax = 3;
   // The interface does not bound how soon the beat that opens a stripe follows
   // the stripe's LLRs either. The output is started on the stripe once its slot
   // in the page's last ring is complete and the output is free, reads it in W
   // cycles and then sends it, a fixed latency that we allow here: W + ReadyLag
   // cycles after the last stage's wr_done of the stripe, and W + SentLag cycles
   // after the beat that opened the stripe before it left, whichever is later.
-  // The output may also take IdleMax cycles after its last beat or after a cycle
+  // The output may also take QuietMax cycles after its last beat or after a cycle
   // with m_axis_tready low.
   localparam int ReadyLag = 16;
   localparam int SentLag = 8;
@@ -126,11 +127,15 @@ module tb_det_stall_monitor (
   bit room_armed;
   bit room_waiting;
 
-  // Stripe spans of the output: from a stripe's first beat to its last, without the
-  // page's last beat
-  bit in_span;
+  // Previous beat of the page for the output rate, and whether m_axis_tready stayed
+  // high since it
   int last_beat_cycle;
   bit ready_between;
+  int unsigned page_pairs;
+  int unsigned page_late;
+  int page_longest;
+  int page_first_late;
+  int page_first_late_cycle;
 
   // Cycle in which the beat that opens each stripe of the current page left
   int open_sent[int];
@@ -147,10 +152,14 @@ module tb_det_stall_monitor (
   int unsigned room_checked = 0;
   int unsigned inside_cycles = 0;
   int unsigned full_cycles = 0;
-  int unsigned spans_checked = 0;
   int unsigned pairs_checked = 0;
-  int unsigned pairs_long = 0;
+  int unsigned pairs_skipped = 0;
+  int unsigned pairs_late = 0;
+  int unsigned beats_exempt = 0;
   int longest_idle = 0;
+  int unsigned pages_out = 0;
+  int unsigned tready_low_inside = 0;
+  string late_pages[$];
   int unsigned openings_checked = 0;
   int unsigned last_beats_checked = 0;
 
@@ -190,9 +199,9 @@ module tb_det_stall_monitor (
     full_read = -100;
     room_armed = 1'b0;
     room_waiting = 1'b0;
-    in_span = 1'b0;
     last_beat_cycle = 0;
     ready_between = 1'b0;
+    page_restart();
     open_sent.delete();
     offered_beat = -1;
     quiet_from = 0;
@@ -237,14 +246,31 @@ module tb_det_stall_monitor (
     return stripe_of_cell(position, last_cell);
   endfunction
 
-  function automatic bit opens_span(int unsigned position, int unsigned beat);
-    if (beat + 1 >= out_beats_of(position)) return 1'b0;
-    return beat == 0 || stripe_of_beat(position, beat) != stripe_of_beat(position, beat - 1);
+  // Beat b holds the first cell of a stripe (cell 4 s W)
+  function automatic bit holds_stripe_start(int unsigned position, int unsigned beat);
+    int unsigned first_cell;
+    int unsigned last_cell;
+    first_cell = beat * LlrsPerBeat;
+    last_cell = first_cell + LlrsPerBeat - 1;
+    if (last_cell >= cells_of(position)) last_cell = cells_of(position) - 1;
+    if (first_cell % (Rows * width_of(position)) == 0) return 1'b1;
+    return stripe_of_cell(position, first_cell) != stripe_of_cell(position, last_cell);
   endfunction
 
-  function automatic bit closes_span(int unsigned position, int unsigned beat);
-    if (beat + 2 >= out_beats_of(position)) return 1'b1;
-    return stripe_of_beat(position, beat + 1) != stripe_of_beat(position, beat);
+  // Beats that must transfer in the cycle after the beat before them when
+  // m_axis_tready is high: all but the page's first and last beats and those that
+  // hold a stripe's first cell
+  function automatic bit rate_covered(int unsigned position, int unsigned beat);
+    if (beat == 0 || beat + 1 >= out_beats_of(position)) return 1'b0;
+    return !holds_stripe_start(position, beat);
+  endfunction
+
+  function automatic void page_restart();
+    page_pairs = 0;
+    page_late = 0;
+    page_longest = 0;
+    page_first_late = -1;
+    page_first_late_cycle = 0;
   endfunction
 
   function automatic bit opens_stripe(int unsigned position, int unsigned beat);
@@ -484,7 +510,7 @@ module tb_det_stall_monitor (
           else if (last_beat && (!close_cycle.exists(position) || close_cycle[position] + CloseLag >= now))
             idle_count[IdleClose]++;
           else if (last_beat && (level >= StatusDepth || now <= full_read + StatusRoom - 1)) idle_count[IdleStatus]++;
-          else if (now <= quiet_from + IdleMax) idle_count[opening ? IdleStripe : IdleInside]++;
+          else if (now <= quiet_from + QuietMax) idle_count[opening ? IdleStripe : IdleInside]++;
           else if (opening) begin
             idle_count[IdleLate]++;
             fail($sformatf(
@@ -517,40 +543,57 @@ module tb_det_stall_monitor (
         end
       end
 
-      // Output rate inside a stripe. The page's last beat is timed by its close and
-      // the status FIFO instead.
+      // Output rate. A pair with m_axis_tready low in any cycle between its beats is
+      // left out, because the rule does not time a beat held by the page buffer.
       begin : rate
         bit beat;
         int idle;
         beat = m_tvalid && m_tready && position < order.size();
-        if (beat && in_span) begin
-          idle = now - last_beat_cycle - 1;
+        if (out_beat > 0 && position < order.size() && !m_tready) tready_low_inside++;
+        if (beat && rate_covered(position, out_beat)) begin
           if (ready_between) begin
+            idle = now - last_beat_cycle - 1;
             pairs_checked++;
+            page_pairs++;
             if (idle > longest_idle) longest_idle = idle;
-            if (idle > IdleMax) begin
-              pairs_long++;
+            if (idle > page_longest) page_longest = idle;
+            if (idle > 0) begin
+              pairs_late++;
+              page_late++;
+              if (page_first_late < 0) begin
+                page_first_late = out_beat;
+                page_first_late_cycle = now;
+              end
               fail($sformatf(
-                   "m_axis idle for %0d cycles with m_axis_tready high between beats %0d and %0d of a stripe, at most %0d allowed: page %0d of the phase, beats at cycles %0d and %0d",
+                   "m_axis idle for %0d cycles with m_axis_tready high ahead of beat %0d of case page %0d (H = %0d, W = %0d, S = %0d), which holds no stripe's first cell and is not the page's last: beat %0d left at cycle %0d, so beat %0d was due at cycle %0d and left at cycle %0d",
                    idle,
-                   out_beat - 1,
                    out_beat,
-                   IdleMax,
-                   position,
+                   order[position],
+                   height_of(position),
+                   width_of(position),
+                   pages[order[position]].stages,
+                   out_beat - 1,
                    last_beat_cycle,
+                   out_beat,
+                   last_beat_cycle + 1,
                    now
                    ));
             end
-          end
-        end else if (!beat && in_span && !m_tready) ready_between = 1'b0;
+          end else pairs_skipped++;
+        end else if (beat && out_beat > 0) beats_exempt++;
+        if (!beat && !m_tready) ready_between = 1'b0;
         if (beat) begin
-          if (opens_span(position, out_beat)) begin
-            in_span = 1'b1;
-            spans_checked++;
-          end
-          if (in_span && closes_span(position, out_beat)) in_span = 1'b0;
           last_beat_cycle = now;
           ready_between = 1'b1;
+        end
+        if (beat && out_beat == out_beats_of(position) - 1) begin
+          pages_out++;
+          if (page_late > 0)
+            late_pages.push_back($sformatf(
+                "m_axis rate of case page %0d (H = %0d, W = %0d, S = %0d): %0d of %0d pairs late, longest idle run %0d, first ahead of beat %0d at cycle %0d",
+                order[position], height_of(position), width_of(position), pages[order[position]].stages, page_late,
+                page_pairs, page_longest, page_first_late, page_first_late_cycle));
+          page_restart();
         end
       end
 
@@ -612,9 +655,15 @@ module tb_det_stall_monitor (
         idle_count[IdleStripe] + idle_count[IdleClose] + idle_count[IdleStatus] + idle_count[IdleInside]
         + idle_count[IdleLate], inside_cycles, idle_count[IdleStripe], idle_count[IdleClose], idle_count[IdleStatus],
         idle_count[IdleInside], idle_count[IdleLate], openings_checked, last_beats_checked, room_checked);
+    foreach (late_pages[i]) $display("%s", late_pages[i]);
     $display(
-        "m_axis rate: %0d stripes, %0d pairs of beats inside a stripe with m_axis_tready high between them, %0d of them more than %0d idle cycles apart, longest idle run %0d",
-        spans_checked, pairs_checked, pairs_long, IdleMax, longest_idle);
+        "rate: %0d pairs of beats checked with m_axis_tready high between them, %0d of them with idle cycles, longest idle run %0d; %0d pairs with m_axis_tready low between them and %0d beats opening a stripe or ending a page not checked; %0d pages out",
+        pairs_checked, pairs_late, longest_idle, pairs_skipped, beats_exempt, pages_out);
+    // With m_axis_tready never low inside a page, every page that left has pairs
+    // that must have been checked.
+    if (pages_out > 0 && pairs_checked == 0 && tready_low_inside == 0)
+      fail($sformatf("the output rate checked no pair of beats in %0d pages with m_axis_tready always high",
+                     pages_out));
   endfunction
 
 endmodule
