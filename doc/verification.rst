@@ -234,7 +234,11 @@ The top-level testbench tb_det_top drives the block through an APB host model, a
 
 A stall monitor runs in every case and gives each cycle of s_axis_tready low a cause that the chapter "Read detector interface specification" allows. Outside a page the causes are no queued job, both page contexts held (a context is free again from the second cycle after its page's last output beat), the cycle after a held tuser beat was taken, and a zero fill, which lasts until the input reports the last stripe of the page done. Inside a page they are the hand-over of a raw slot, up to five cycles after the beat that completes a stripe, and a full raw ring. The monitor does not take the sequencer's word for a full ring. It counts the stripes that the input completes and the slots that the equalizer releases (a stripe's slot once the equalizer has read the next stripe, or the stripe itself if it is the page's last), and it accepts a wait of the input for raw_wr_ok only while all four slots are held or for two cycles after. Because s_axis_tready comes from a register, a cause in the cycle before also explains a stall, except the hand-over, whose length the interface gives at the port. The monitor also fails a beat taken with no page open while no job is queued or both contexts are held, and it checks that s_axis_tready is low for at least four cycles after every stripe boundary, so that a hand-over lasts four or five cycles as the interface states. After the last stripe of a page that stays open (tlast late or lost), s_axis_tready must stay high until the page closes, because the beats after that stripe are dropped or held and take no room in the raw ring. The interface's hand-over sentence names every stripe boundary, but the design keeps s_axis_tready high at this one, and the monitor holds it to that.
 
-On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that opens a stripe (the first beat whose last LLR lies in the stripe) only while the stripe cannot be ready yet. The interface gives no figure for this, so the monitor takes it from the architecture: the output is started on a stripe once the page's last stage has written it and the output is free, reads it in W cycles and sends it after a fixed latency. The stage monitors record the wr_done of every stripe, and an idle cycle ahead of the opening beat is accepted until W + 16 cycles after the last stage's wr_done of that stripe or W + 8 cycles after the beat that opened the stripe before it left, whichever is later. In a run of every det_* case the opening beat followed the wr_done by W + 14 cycles at the least. With the first allowance lowered to 13 cycles det_h63 fails, and with the second lowered to 5 det_sink_stalls fails. Ahead of the last beat, idle cycles are accepted until two cycles after the input closed the page, because the close reaches the sequencer in the cycle after the closing beat and the output's beat comes from a register, and while the status FIFO is full. Ahead of either kind of beat the output may also be idle for three cycles after its previous beat or after any cycle with m_axis_tready low, and any other idle cycle there fails. With the close allowance lowered to one cycle det_close_wait fails. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. The output's rate inside a stripe is checked in every case. A stripe's beats run from its first beat (the first beat whose last LLR lies in the stripe) to its last, and between two consecutive beats of a stripe the output may be idle for at most three cycles when m_axis_tready is high in every cycle between them, as the interface states. The page's last beat is left out, because its close and the status FIFO time it. A pair with m_axis_tready low in any cycle between its beats is not checked, so det_sink_toggle and det_random_3, whose sinks toggle m_axis_tready, check no pair. Each case reports the pairs checked and the longest idle run seen. In a run of every det_* case the longest was three cycles in 14 cases, det_out_rate, det_w33 and det_w378 among them, and two or fewer in the rest. With the bound lowered to two idle cycles, exactly those 14 failed and the other 29 passed (det_out_rate first in its page of W = 33, with beats at cycles 290 and 294). The case det_out_rate runs a page of W = 33 and one of W = 378 with no stalls on either stream, so the output runs at its own rate in both. The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
+On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that opens a stripe (the first beat whose last LLR lies in the stripe) only while the stripe cannot be ready yet. The interface gives no figure for this, so the monitor takes it from the architecture: the output is started on a stripe once the page's last stage has written it and the output is free, reads it in W cycles and sends it after a fixed latency. The stage monitors record the wr_done of every stripe, and an idle cycle ahead of the opening beat is accepted until W + 16 cycles after the last stage's wr_done of that stripe or W + 8 cycles after the beat that opened the stripe before it left, whichever is later. In a run of every det_* case the opening beat followed the wr_done by W + 14 cycles at the least. With the first allowance lowered to 13 cycles det_h63 fails, and with the second lowered to 5 det_sink_stalls fails. Ahead of the last beat, idle cycles are accepted until two cycles after the input closed the page, because the close reaches the sequencer in the cycle after the closing beat and the output's beat comes from a register, and while the status FIFO is full. Ahead of either kind of beat the output may also be idle for three cycles after its previous beat or after any cycle with m_axis_tready low, and any other idle cycle there fails. With the close allowance lowered to one cycle det_close_wait fails. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
+
+The output's rate is checked in every case against the interface's rule. A beat must transfer in the cycle after the page's beat before it if m_axis_tready was high in every cycle since that beat. A beat that holds the first cell of a stripe (cell 4 s W) and the page's last beat are exempt, because the two timings above cover them. A beat that ends one stripe and starts the next is therefore exempt, and the beat after it is checked. A pair with m_axis_tready low in any cycle between its beats is not checked, so det_sink_toggle and det_random_3, whose sinks toggle m_axis_tready, check no pair. Each case reports the pairs checked, the pairs left out and the longest idle run, and lists every page that had a late beat with its shape, its count of late pairs and its first late beat. A case fails if pages left, m_axis_tready was never low inside a page and no pair was checked.
+
+Four cases are aimed at the rate. They run with no stalls on either stream, so the output runs at its own rate. det_out_rate sends a page of W = 33 and one of W = 378. det_out_rate_widths sends 24 pages of S = 1 with H = 4 and 8 in turn, one for each class of W mod 24 from W = 32 to 380, so every class of W mod 8 and of W mod 12 is met. det_out_rate_reported sends a page of H = 4, W = 41, S = 1 and one of H = 10, W = 89, S = 3 with the reset equalizer and target, each to an idle block, and det_out_rate_stages sends six pages of S = 2 and 3 with H from 5 to 13, none of them a multiple of four.
 
 At a block reset the read channel drops its beat and goes on with the next phase's pages, unless the first page of that phase is marked to carry. The channel then offers that page's first beat as soon as the phase before has sent its pages and holds it through the reset, as a channel that is not reset would. The case det_reset_carry does this twice. The first time, a job is queued behind two pages that hold both contexts, so the beat waits for a context and the job is lost with the reset. The second time, no job is queued. Each time the beat must wait through the reset and then open its page with the first job submitted after it, which the scoreboard and the status word check, and the case fails unless both beats were held through their resets.
 
