@@ -73,7 +73,7 @@ Output stream
 
 The output carries the page's LLRs o(r, c) in the same raster order, twelve a beat: LLR q = r W + c is in beat floor(q / 12), at tdata[5u+4:5u] with u = q mod 12, as 5-bit two's complement. Bits 63:60 and the lanes past the page's last cell are zero. A page has ceil(H W / 12) beats, with m_axis_tuser high on the first and m_axis_tlast high on the last. With H = n and W = 6n this is exactly one decoder input frame.
 
-Pages leave in the order in which they opened. The output holds a beat while m_axis_tready is low. It takes each stripe whole into a transposition buffer and sends it from there. With m_axis_tready high, every beat of a page transfers in the cycle after the beat before it, except for two kinds of beat. A beat that holds the first cell of a stripe (cell q = 4 s W for stripe s) may wait until the pipeline has produced that stripe, and the page's last beat waits as the Status section describes. A beat that holds the end of stripe s and the start of stripe s + 1 may therefore wait, but the beats after it inside stripe s + 1 may not.
+Pages leave in the order in which they opened. The output holds a beat while m_axis_tready is low. It takes each stripe whole into a transposition buffer and sends it from there. Inside a page, m_axis_tvalid is low only ahead of a beat that holds the first cell of a stripe (cell q = 4 s W of stripe s), until the pipeline has produced that stripe, and ahead of the page's last beat, as the Status section describes. A beat that holds the end of stripe s and the start of stripe s + 1 may therefore wait, but the beats after it inside stripe s + 1 may not.
 
 Registers
 ---------
