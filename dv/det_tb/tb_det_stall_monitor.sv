@@ -53,7 +53,8 @@ module tb_det_stall_monitor (
   localparam int CloseLag = 2;
   // Idle cycles the output may take after its previous beat or after a cycle with
   // m_axis_tready low, ahead of a beat that opens a stripe or of the page's last
-  // beat. The rate rule allows no idle cycle ahead of any other beat.
+  // beat. The rate rule allows no idle cycle ahead of any other beat, whatever
+  // m_axis_tready does.
   localparam int QuietMax = 3;
   // The interface does not bound how soon the beat that opens a stripe follows
   // the stripe's LLRs either. The output is started on the stripe once its slot
@@ -127,11 +128,11 @@ module tb_det_stall_monitor (
   bit room_armed;
   bit room_waiting;
 
-  // Previous beat of the page for the output rate, and whether m_axis_tready stayed
-  // high since it
+  // Output rate of the current page
   int last_beat_cycle;
-  bit ready_between;
-  int unsigned page_pairs;
+  int beat_idle;
+  int unsigned page_covered;
+  int unsigned page_idle;
   int unsigned page_late;
   int page_longest;
   int page_first_late;
@@ -152,13 +153,14 @@ module tb_det_stall_monitor (
   int unsigned room_checked = 0;
   int unsigned inside_cycles = 0;
   int unsigned full_cycles = 0;
-  int unsigned pairs_checked = 0;
-  int unsigned pairs_skipped = 0;
-  int unsigned pairs_late = 0;
+  int unsigned rate_cycles = 0;
+  int unsigned rate_held = 0;
+  int unsigned rate_idle = 0;
+  int unsigned beats_covered = 0;
+  int unsigned beats_late = 0;
   int unsigned beats_exempt = 0;
   int longest_idle = 0;
   int unsigned pages_out = 0;
-  int unsigned tready_low_inside = 0;
   string late_pages[$];
   int unsigned openings_checked = 0;
   int unsigned last_beats_checked = 0;
@@ -200,7 +202,6 @@ module tb_det_stall_monitor (
     room_armed = 1'b0;
     room_waiting = 1'b0;
     last_beat_cycle = 0;
-    ready_between = 1'b0;
     page_restart();
     open_sent.delete();
     offered_beat = -1;
@@ -257,16 +258,24 @@ module tb_det_stall_monitor (
     return stripe_of_cell(position, first_cell) != stripe_of_cell(position, last_cell);
   endfunction
 
-  // Beats that must transfer in the cycle after the beat before them when
-  // m_axis_tready is high: all but the page's first and last beats and those that
-  // hold a stripe's first cell
+  // Beats that m_axis_tvalid must not wait for: all but the page's first and last
+  // beats and those that hold a stripe's first cell
   function automatic bit rate_covered(int unsigned position, int unsigned beat);
     if (beat == 0 || beat + 1 >= out_beats_of(position)) return 1'b0;
     return !holds_stripe_start(position, beat);
   endfunction
 
+  function automatic int unsigned covered_beats_of(int unsigned position);
+    int unsigned count;
+    count = 0;
+    for (int unsigned beat = 0; beat < out_beats_of(position); beat++) if (rate_covered(position, beat)) count++;
+    return count;
+  endfunction
+
   function automatic void page_restart();
-    page_pairs = 0;
+    beat_idle = 0;
+    page_covered = 0;
+    page_idle = 0;
     page_late = 0;
     page_longest = 0;
     page_first_late = -1;
@@ -543,56 +552,68 @@ module tb_det_stall_monitor (
         end
       end
 
-      // Output rate. A pair with m_axis_tready low in any cycle between its beats is
-      // left out, because the rule does not time a beat held by the page buffer.
+      // Output rate, in every cycle between a page's first and last beat
       begin : rate
         bit beat;
-        int idle;
         beat = m_tvalid && m_tready && position < order.size();
-        if (out_beat > 0 && position < order.size() && !m_tready) tready_low_inside++;
-        if (beat && rate_covered(position, out_beat)) begin
-          if (ready_between) begin
-            idle = now - last_beat_cycle - 1;
-            pairs_checked++;
-            page_pairs++;
-            if (idle > longest_idle) longest_idle = idle;
-            if (idle > page_longest) page_longest = idle;
-            if (idle > 0) begin
-              pairs_late++;
-              page_late++;
+        if (out_beat > 0 && position < order.size() && rate_covered(position, out_beat)) begin
+          rate_cycles++;
+          if (!m_tready) rate_held++;
+          if (!m_tvalid) begin
+            rate_idle++;
+            page_idle++;
+            beat_idle++;
+            if (beat_idle > longest_idle) longest_idle = beat_idle;
+            if (beat_idle > page_longest) page_longest = beat_idle;
+            if (beat_idle == 1) begin
               if (page_first_late < 0) begin
                 page_first_late = out_beat;
                 page_first_late_cycle = now;
               end
               fail($sformatf(
-                   "m_axis idle for %0d cycles with m_axis_tready high ahead of beat %0d of case page %0d (H = %0d, W = %0d, S = %0d), which holds no stripe's first cell and is not the page's last: beat %0d left at cycle %0d, so beat %0d was due at cycle %0d and left at cycle %0d",
-                   idle,
+                   "m_axis_tvalid low at cycle %0d with m_axis_tready %s ahead of beat %0d of case page %0d (H = %0d, W = %0d, S = %0d), which holds no stripe's first cell and is not the page's last: beat %0d left at cycle %0d",
+                   now,
+                   m_tready ? "high" : "low",
                    out_beat,
                    order[position],
                    height_of(position),
                    width_of(position),
                    pages[order[position]].stages,
                    out_beat - 1,
-                   last_beat_cycle,
-                   out_beat,
-                   last_beat_cycle + 1,
-                   now
+                   last_beat_cycle
                    ));
             end
-          end else pairs_skipped++;
+          end
+          if (beat) begin
+            beats_covered++;
+            page_covered++;
+            if (beat_idle > 0) begin
+              beats_late++;
+              page_late++;
+            end
+          end
         end else if (beat && out_beat > 0) beats_exempt++;
-        if (!beat && !m_tready) ready_between = 1'b0;
         if (beat) begin
           last_beat_cycle = now;
-          ready_between = 1'b1;
+          beat_idle = 0;
         end
         if (beat && out_beat == out_beats_of(position) - 1) begin
           pages_out++;
+          if (page_covered != covered_beats_of(position))
+            fail($sformatf(
+                 "the output rate covered %0d beats of case page %0d (H = %0d, W = %0d, S = %0d), which has %0d beats that may not wait",
+                 page_covered,
+                 order[position],
+                 height_of(position),
+                 width_of(position),
+                 pages[order[position]].stages,
+                 covered_beats_of(position)
+                 ));
           if (page_late > 0)
             late_pages.push_back($sformatf(
-                "m_axis rate of case page %0d (H = %0d, W = %0d, S = %0d): %0d of %0d pairs late, longest idle run %0d, first ahead of beat %0d at cycle %0d",
+                "m_axis rate of case page %0d (H = %0d, W = %0d, S = %0d): %0d of %0d beats late, %0d idle cycles, longest idle run %0d, first ahead of beat %0d at cycle %0d",
                 order[position], height_of(position), width_of(position), pages[order[position]].stages, page_late,
-                page_pairs, page_longest, page_first_late, page_first_late_cycle));
+                page_covered, page_idle, page_longest, page_first_late, page_first_late_cycle));
           page_restart();
         end
       end
@@ -657,13 +678,12 @@ module tb_det_stall_monitor (
         idle_count[IdleInside], idle_count[IdleLate], openings_checked, last_beats_checked, room_checked);
     foreach (late_pages[i]) $display("%s", late_pages[i]);
     $display(
-        "rate: %0d pairs of beats checked with m_axis_tready high between them, %0d of them with idle cycles, longest idle run %0d; %0d pairs with m_axis_tready low between them and %0d beats opening a stripe or ending a page not checked; %0d pages out",
-        pairs_checked, pairs_late, longest_idle, pairs_skipped, beats_exempt, pages_out);
-    // With m_axis_tready never low inside a page, every page that left has pairs
-    // that must have been checked.
-    if (pages_out > 0 && pairs_checked == 0 && tready_low_inside == 0)
-      fail($sformatf("the output rate checked no pair of beats in %0d pages with m_axis_tready always high",
-                     pages_out));
+        "rate: %0d cycles checked inside pages, %0d of them with m_axis_tready low, %0d with m_axis_tvalid low; %0d beats covered, %0d of them late, longest idle run %0d; %0d beats opening a stripe or ending a page not checked; %0d pages out",
+        rate_cycles, rate_held, rate_idle, beats_covered, beats_late, longest_idle, beats_exempt, pages_out);
+    // Every legal page has beats that may not wait, so a case whose pages left
+    // must have checked cycles.
+    if (pages_out > 0 && (rate_cycles == 0 || beats_covered == 0))
+      fail($sformatf("the output rate checked no cycle in %0d pages", pages_out));
   endfunction
 
 endmodule
