@@ -236,7 +236,7 @@ A stall monitor runs in every case and gives each cycle of s_axis_tready low a c
 
 On the output, an idle cycle inside a page (m_axis_tvalid low between its first and last beat) is accepted ahead of a beat that opens a stripe (the first beat whose last LLR lies in the stripe) only while the stripe cannot be ready yet. The interface gives no figure for this, so the monitor takes it from the architecture: the output is started on a stripe once the page's last stage has written it and the output is free, reads it in W cycles and sends it after a fixed latency. The stage monitors record the wr_done of every stripe, and an idle cycle ahead of the opening beat is accepted until W + 16 cycles after the last stage's wr_done of that stripe or W + 8 cycles after the beat that opened the stripe before it left, whichever is later. In a run of every det_* case the opening beat followed the wr_done by W + 14 cycles at the least. With the first allowance lowered to 13 cycles det_h63 fails, and with the second lowered to 5 det_sink_stalls fails. Ahead of the last beat, idle cycles are accepted until two cycles after the input closed the page, because the close reaches the sequencer in the cycle after the closing beat and the output's beat comes from a register, and while the status FIFO is full. Ahead of either kind of beat the output may also be idle for three cycles after its previous beat or after any cycle with m_axis_tready low, and any other idle cycle there fails. With the close allowance lowered to one cycle det_close_wait fails. The last beat must not leave before the input closed the page. It must not be offered while the status FIFO is full or in the cycle after the STATUS read that makes room, and it must be offered in the second cycle after that read if the rest of the page had left before it. The case det_close_wait holds a page's last beat for its close, which comes thousands of cycles later after a lost tlast.
 
-The output's rate is checked in every case against the interface's rule. A beat must transfer in the cycle after the page's beat before it if m_axis_tready was high in every cycle since that beat. A beat that holds the first cell of a stripe (cell 4 s W) and the page's last beat are exempt, because the two timings above cover them. A beat that ends one stripe and starts the next is therefore exempt, and the beat after it is checked. A pair with m_axis_tready low in any cycle between its beats is not checked, so det_sink_toggle and det_random_3, whose sinks toggle m_axis_tready, check no pair. Each case reports the pairs checked, the pairs left out and the longest idle run, and lists every page that had a late beat with its shape, its count of late pairs and its first late beat. A case fails if pages left, m_axis_tready was never low inside a page and no pair was checked.
+The output's rate is checked in every case against the interface's rule. In every cycle from the transfer of a page's first beat to that of its last, m_axis_tvalid low fails unless the next beat to transfer holds the first cell of a stripe (cell 4 s W) or is the page's last, whatever m_axis_tready does. Those two kinds of beat are exempt because the two timings above cover them. A beat that ends one stripe and starts the next is therefore exempt, and the beat after it is checked. The check fails once for each late beat, at its first idle cycle. Each case reports the cycles checked, how many of them had m_axis_tready low, the beats covered, the late beats and the longest idle run, and lists every page that had a late beat with its shape, its late beats and idle cycles and its first late beat. Every legal page has beats that may not wait, so a case fails if pages left and no cycle was checked, and a page fails if the beats covered differ in number from those its shape gives. det_sink_toggle and det_random_3, whose sinks toggle m_axis_tready, are checked like the others.
 
 Four cases are aimed at the rate. They run with no stalls on either stream, so the output runs at its own rate. det_out_rate sends a page of W = 33 and one of W = 378. det_out_rate_widths sends 24 pages of S = 1 with H = 4 and 8 in turn, one for each class of W mod 24 from W = 32 to 380, so every class of W mod 8 and of W mod 12 is met. det_out_rate_reported sends a page of H = 4, W = 41, S = 1 and one of H = 10, W = 89, S = 3 with the reset equalizer and target, each to an idle block, and det_out_rate_stages sends six pages of S = 2 and 3 with H from 5 to 13, none of them a multiple of four.
 
