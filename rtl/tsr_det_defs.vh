@@ -64,9 +64,9 @@
 `define TSR_DET_COL_DEPTH 512
 `define TSR_DET_COL_ADDR_W 9
 
-// Output transposition: two slots of 4 rows x 64 words of eight 5-bit LLRs
-`define TSR_DET_OUT_DEPTH 256
-`define TSR_DET_OUT_ADDR_W 8
+// Output transposition: two slots of two banks, each bank 4 rows x 24 words of eight 5-bit LLRs
+`define TSR_DET_OUT_DEPTH 128
+`define TSR_DET_OUT_ADDR_W 7
 `define TSR_DET_OUT_WORD_W 40
 
 // Mode of a job, packed

@@ -2,10 +2,12 @@
 
 // Output unit of the read detector. A stripe is read from the last stage's LLR ring one
 // column a cycle, scaled by the page's gain and saturated, and gathered in a 4 x 8 register
-// block whose row words are written into one of two transposition slots. The packer reads
-// a full slot back one row word a cycle, gathers the cells of the whole page in raster
-// order and emits twelve a beat. The page's last beat is only loaded once the input has
-// closed the page and the status FIFO has room, and its status is pushed as it leaves.
+// block whose row words are written into one of two transposition slots. Each slot has two
+// banks split by the parity of a word's place in the stripe's raster order, so the packer
+// reads two consecutive words a cycle (9 to 16 cells) into a cell buffer that feeds a
+// two-beat output queue at twelve cells a beat. The page's last beat is only queued once
+// the input has closed the page and the status FIFO has room, and its status is pushed as
+// it leaves.
 module tsr_det_output (
     input clk,
     input rst_n,
@@ -60,9 +62,13 @@ module tsr_det_output (
   localparam T_WORD_W = `TSR_DET_OUT_WORD_W;
   localparam ROWS = `TSR_DET_STRIPE_ROWS;
   localparam CELLS = 8;
+  localparam PAIR_CELLS = 2 * CELLS;
+  localparam PAIR_COUNT_W = 5;
+  localparam BANKS = 2;
   localparam BEAT_CELLS = 12;
-  localparam BUF_CELLS = 32;
+  localparam BUF_CELLS = 56;
   localparam BUF_COUNT_W = 6;
+  localparam ROOM_W = 7;
   localparam GROUP_W = ROWS * T_WORD_W + WORD_W + 2;
   localparam PRODUCT_W = LLR_W + GAIN_W + 1;
 
@@ -71,7 +77,8 @@ module tsr_det_output (
   localparam [1:0] SLOT_FULL = 2'd2;
 
   localparam [BUF_COUNT_W-1:0] BEAT_COUNT = BEAT_CELLS;
-  localparam [BUF_COUNT_W-1:0] ISSUE_LIMIT = BUF_CELLS - CELLS;
+  localparam [ROOM_W-1:0] ISSUE_LIMIT = BUF_CELLS - PAIR_CELLS;
+  localparam [ROOM_W-1:0] CREDIT_LIMIT = BUF_CELLS - PAIR_CELLS + BEAT_CELLS;
   localparam signed [PRODUCT_W-1:0] ROUND_HALF = 8;
   localparam signed [PRODUCT_W-5:0] OUT_MAX = 15;
   localparam signed [PRODUCT_W-5:0] OUT_MIN = -16;
@@ -291,65 +298,97 @@ module tsr_det_output (
     end
   end
 
-  // Packer reads
+  // Packer reads, the even word of the pair from bank 0 and the odd one from bank 1
   reg pack_slot_reg;
   reg [1:0] pack_row_reg;
   reg [WORD_W-1:0] pack_word_reg;
+  reg [1:0] pack_next_row_reg;
+  reg [WORD_W-1:0] pack_next_word_reg;
   reg page_hold_reg;
   reg [BUF_COUNT_W-1:0] buf_count_reg;
+  reg buf_final_reg;
+  reg skid_valid_reg;
   reg p1_valid_reg;
   reg p1_slot_reg;
   reg [3:0] p1_cells_reg;
+  reg [3:0] p1_next_cells_reg;
   reg p1_final_reg;
   reg p1_ctx_reg;
-  reg word_valid_reg;
-  reg [T_WORD_W-1:0] word_reg;
-  reg [3:0] word_cells_reg;
-  reg word_final_reg;
-  reg word_ctx_reg;
+  reg pair_valid_reg;
+  reg [PAIR_CELLS*OUT_W-1:0] pair_reg;
+  reg [PAIR_COUNT_W-1:0] pair_cells_reg;
+  reg pair_final_reg;
+  reg pair_ctx_reg;
 
-  wire [BUF_COUNT_W-1:0] in_flight = ({{(BUF_COUNT_W - 1) {1'b0}}, p1_valid_reg} +
-      {{(BUF_COUNT_W - 1) {1'b0}}, word_valid_reg}) << 3;
+  wire [1:0] pack_last_row = slot_last_row_reg[pack_slot_reg];
+  wire [WORD_W-1:0] pack_last_word = slot_last_word_reg[pack_slot_reg];
+  wire [3:0] pack_tail_cells = slot_tail_cells_reg[pack_slot_reg];
+  wire pack_word_end = pack_word_reg == pack_last_word;
+  wire pack_next_word_end = pack_next_word_reg == pack_last_word;
+
+  // A partial stripe of odd rows and odd words a row ends on an even word alone
+  wire pack_single = pack_word_end && (pack_row_reg == pack_last_row);
+  wire pack_pair_end = pack_next_word_end && (pack_next_row_reg == pack_last_row);
+
+  // The next pair starts on the word after the odd one
+  wire [1:0] after_row = pack_next_word_end ? pack_next_row_reg + 1'b1 : pack_next_row_reg;
+  wire [WORD_W-1:0] after_word = pack_next_word_end ? {WORD_W{1'b0}} : pack_next_word_reg + 1'b1;
+  wire after_word_end = after_word == pack_last_word;
+  wire [1:0] after_next_row = after_word_end ? after_row + 1'b1 : after_row;
+  wire [WORD_W-1:0] after_next_word = after_word_end ? {WORD_W{1'b0}} : after_word + 1'b1;
+
+  // Room check. A full beat leaving for the queue is credited, because it depends on registers
+  // only; m_axis_tready never reaches the issue or the macro pins.
+  wire [PAIR_COUNT_W-1:0] p1_count = {1'b0, p1_cells_reg} + {1'b0, p1_next_cells_reg};
+  wire [ROOM_W-1:0] in_flight = (p1_valid_reg ? {{(ROOM_W - PAIR_COUNT_W) {1'b0}}, p1_count} :
+      {ROOM_W{1'b0}}) + (pair_valid_reg ? {{(ROOM_W - PAIR_COUNT_W) {1'b0}}, pair_cells_reg} :
+      {ROOM_W{1'b0}});
+  wire queue_room = !skid_valid_reg;
+  wire beat_full = buf_count_reg >= BEAT_COUNT;
+  wire load_credit = beat_full && !buf_final_reg && queue_room;
+  wire [ROOM_W-1:0] cells_held = {{(ROOM_W - BUF_COUNT_W) {1'b0}}, buf_count_reg} + in_flight;
   wire pack_ready = (slot_state_reg[pack_slot_reg] == SLOT_FULL) && !page_hold_reg;
-  wire pack_room = (buf_count_reg + in_flight) <= ISSUE_LIMIT;
+  wire pack_room = cells_held <= (load_credit ? CREDIT_LIMIT : ISSUE_LIMIT);
   wire pack_issue = pack_ready && pack_room;
-  wire pack_word_end = pack_word_reg == slot_last_word_reg[pack_slot_reg];
-  wire pack_row_end = pack_row_reg == slot_last_row_reg[pack_slot_reg];
-  wire pack_slot_end = pack_issue && pack_word_end && pack_row_end;
+  wire pack_slot_end = pack_issue && (pack_single || pack_pair_end);
   wire pack_final = pack_slot_end && slot_final_reg[pack_slot_reg];
 
   // Cell buffer, cell 0 the oldest
   reg [BUF_CELLS*OUT_W-1:0] buf_reg;
-  reg buf_final_reg;
   reg buf_ctx_reg;
   reg [63:0] out_data_reg;
   reg out_valid_reg;
   reg out_last_reg;
   reg out_user_reg;
   reg out_ctx_reg;
+  reg [63:0] skid_data_reg;
+  reg skid_last_reg;
+  reg skid_user_reg;
+  reg skid_ctx_reg;
   reg first_beat_reg;
 
+  // A beat enters the queue while its second entry is free, so m_axis_tready is not needed here
   wire out_free = !out_valid_reg || m_axis_tready;
-  wire beat_full = buf_count_reg >= BEAT_COUNT;
   wire beat_last = buf_final_reg && (buf_count_reg <= BEAT_COUNT);
   wire last_allowed = ctx_closed[buf_ctx_reg] && !status_full;
-  wire want_load = beat_full || (buf_final_reg && (buf_count_reg != {BUF_COUNT_W{1'b0}}));
-  wire load = out_free && want_load && (!beat_last || last_allowed);
-  wire load_last = load && beat_last;
+  wire load_full = queue_room && beat_full && !beat_last;
+  wire load_last = queue_room && beat_last && (buf_count_reg != {BUF_COUNT_W{1'b0}}) &&
+      last_allowed;
+  wire load = load_full || load_last;
+  wire [63:0] beat_data = {4'd0, buf_reg[BEAT_CELLS*OUT_W-1:0]};
 
-  // Both outcomes are prepared from registers, so m_axis_tready only picks one of them
-  wire [BUF_COUNT_W-1:0] kept_after_load = beat_full ? buf_count_reg - BEAT_COUNT :
-      {BUF_COUNT_W{1'b0}};
-  wire [CELLS*OUT_W-1:0] word_mask = ~({CELLS * OUT_W{1'b1}} << (word_cells_reg * OUT_W));
-  wire [BUF_CELLS*OUT_W-1:0] word_cells = word_valid_reg ?
-      {{(BUF_CELLS - CELLS) * OUT_W{1'b0}}, word_reg & word_mask} : {BUF_CELLS * OUT_W{1'b0}};
-  wire [BUF_COUNT_W-1:0] word_count = word_valid_reg ?
-      {{(BUF_COUNT_W - 4) {1'b0}}, word_cells_reg} : {BUF_COUNT_W{1'b0}};
-  wire [BUF_CELLS*OUT_W-1:0] buf_hold = buf_reg | (word_cells << (buf_count_reg * OUT_W));
-  wire [BUF_CELLS*OUT_W-1:0] buf_load = (buf_reg >> (BEAT_CELLS * OUT_W)) |
-      (word_cells << (kept_after_load * OUT_W));
-  wire [BUF_COUNT_W-1:0] count_hold = buf_count_reg + word_count;
-  wire [BUF_COUNT_W-1:0] count_load = kept_after_load + word_count;
+  // The last beat empties the buffer and no pair arrives with it, because the packer holds
+  // the next page until then. Only the full beat goes through the shifter, which keeps
+  // ctx_closed and status_full off the buffer's long paths.
+  wire [BUF_COUNT_W-1:0] kept_after_load = buf_count_reg - BEAT_COUNT;
+  wire [BUF_COUNT_W-1:0] insert_at = load_full ? kept_after_load : buf_count_reg;
+  wire [BUF_CELLS*OUT_W-1:0] pair_cells = pair_valid_reg ?
+      {{(BUF_CELLS - PAIR_CELLS) * OUT_W{1'b0}}, pair_reg} : {BUF_CELLS * OUT_W{1'b0}};
+  wire [BUF_COUNT_W-1:0] pair_count = pair_valid_reg ?
+      {{(BUF_COUNT_W - PAIR_COUNT_W) {1'b0}}, pair_cells_reg} : {BUF_COUNT_W{1'b0}};
+  wire [BUF_CELLS*OUT_W-1:0] buf_kept = load_full ? buf_reg >> (BEAT_CELLS * OUT_W) : buf_reg;
+  wire [BUF_CELLS*OUT_W-1:0] buf_next = buf_kept | (pair_cells << (insert_at * OUT_W));
+  wire [BUF_COUNT_W-1:0] count_next = insert_at + pair_count;
 
   // Slot states
   integer s;
@@ -387,20 +426,25 @@ module tsr_det_output (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pack_slot_reg  <= 1'b0;
-      pack_row_reg   <= 2'd0;
-      pack_word_reg  <= {WORD_W{1'b0}};
-      page_hold_reg  <= 1'b0;
-      p1_valid_reg   <= 1'b0;
-      word_valid_reg <= 1'b0;
+      pack_slot_reg <= 1'b0;
+      pack_row_reg <= 2'd0;
+      pack_word_reg <= {WORD_W{1'b0}};
+      pack_next_row_reg <= 2'd0;
+      pack_next_word_reg <= {{(WORD_W - 1) {1'b0}}, 1'b1};
+      page_hold_reg <= 1'b0;
+      p1_valid_reg <= 1'b0;
+      pair_valid_reg <= 1'b0;
     end else begin
-      if (pack_issue) begin
-        if (pack_word_end) begin
-          pack_word_reg <= {WORD_W{1'b0}};
-          pack_row_reg  <= pack_row_end ? 2'd0 : pack_row_reg + 1'b1;
-        end else begin
-          pack_word_reg <= pack_word_reg + 1'b1;
-        end
+      if (pack_slot_end) begin
+        pack_row_reg <= 2'd0;
+        pack_word_reg <= {WORD_W{1'b0}};
+        pack_next_row_reg <= 2'd0;
+        pack_next_word_reg <= {{(WORD_W - 1) {1'b0}}, 1'b1};
+      end else if (pack_issue) begin
+        pack_row_reg <= after_row;
+        pack_word_reg <= after_word;
+        pack_next_row_reg <= after_next_row;
+        pack_next_word_reg <= after_next_word;
       end
       if (pack_slot_end) begin
         pack_slot_reg <= !pack_slot_reg;
@@ -411,49 +455,73 @@ module tsr_det_output (
         page_hold_reg <= 1'b0;
       end
       p1_valid_reg   <= pack_issue;
-      word_valid_reg <= p1_valid_reg;
+      pair_valid_reg <= p1_valid_reg;
     end
   end
 
-  // Transposition RAMs; the writer and the packer never own one slot at once.
+  // Transposition RAMs; the writer and the packer never own one slot at once. Word w of row r
+  // sits in bank (r n + w) mod 2 at {r, w / 2}, with n words a row, so the two words of a
+  // pair are always in different banks, also across the end of a row.
   // The chip enables are gated with rst_n, as in the rings, so no access reaches a macro
   // before the first reset edge has cleared the control registers.
-  wire [T_WORD_W-1:0] tslot_rd_data[0:1];
+  wire drain_odd_words = !slot_last_word_reg[drain_tslot][0];
+  wire drain_bank = drain_word[0] ^ (drain_row_reg[0] && drain_odd_words);
+  wire [T_ADDR_W-1:0] drain_address = {drain_row_reg, drain_word[WORD_W-1:1]};
+  wire [T_ADDR_W-1:0] pack_address[0:BANKS-1];
+  wire [BANKS*T_WORD_W-1:0] tslot_rd_data[0:1];
 
+  assign pack_address[0] = {pack_row_reg, pack_word_reg[WORD_W-1:1]};
+  assign pack_address[1] = {pack_next_row_reg, pack_next_word_reg[WORD_W-1:1]};
+
+  genvar b;
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_tslot
-      wire write_here = drain && (drain_tslot == g);
-      wire read_here = pack_issue && (pack_slot_reg == g);
-      wire [T_ADDR_W-1:0] address = write_here ? {drain_row_reg, drain_word} :
-          {pack_row_reg, pack_word_reg};
+      for (b = 0; b < BANKS; b = b + 1) begin : g_bank
+        wire write_here = drain && (drain_tslot == g) && (drain_bank == b);
+        wire read_here = pack_issue && (pack_slot_reg == g) && ((b == 0) || !pack_single);
+        wire [T_ADDR_W-1:0] address = write_here ? drain_address : pack_address[b];
 
-      tsr_ram_1rw #(
-          .DEPTH (`TSR_DET_OUT_DEPTH),
-          .WIDTH (T_WORD_W),
-          .ADDR_W(T_ADDR_W)
-      ) u_ram (
-          .clk(clk),
-          .ce((write_here || read_here) && rst_n),
-          .we(write_here && rst_n),
-          .addr(address),
-          .wr_data(drain_words[drain_row_reg*T_WORD_W+:T_WORD_W]),
-          .rd_data(tslot_rd_data[g])
-      );
+        tsr_ram_1rw #(
+            .DEPTH (`TSR_DET_OUT_DEPTH),
+            .WIDTH (T_WORD_W),
+            .ADDR_W(T_ADDR_W)
+        ) u_ram (
+            .clk(clk),
+            .ce((write_here || read_here) && rst_n),
+            .we(write_here && rst_n),
+            .addr(address),
+            .wr_data(drain_words[drain_row_reg*T_WORD_W+:T_WORD_W]),
+            .rd_data(tslot_rd_data[g][b*T_WORD_W+:T_WORD_W])
+        );
+      end
     end
   endgenerate
 
   always @(posedge clk) begin
     if (pack_issue) begin
-      p1_slot_reg  <= pack_slot_reg;
-      p1_cells_reg <= pack_word_end ? slot_tail_cells_reg[pack_slot_reg] : 4'd8;
+      p1_slot_reg <= pack_slot_reg;
+      p1_cells_reg <= pack_word_end ? pack_tail_cells : 4'd8;
+      p1_next_cells_reg <= pack_single ? 4'd0 : pack_next_word_end ? pack_tail_cells : 4'd8;
       p1_final_reg <= pack_final;
-      p1_ctx_reg   <= slot_ctx_reg[pack_slot_reg];
+      p1_ctx_reg <= slot_ctx_reg[pack_slot_reg];
     end
+  end
+
+  // Pair of words, the odd word's cells placed right after the even word's
+  wire [BANKS*T_WORD_W-1:0] p1_words = tslot_rd_data[p1_slot_reg];
+  wire [T_WORD_W-1:0] even_mask = ~({T_WORD_W{1'b1}} << (p1_cells_reg * OUT_W));
+  wire [T_WORD_W-1:0] odd_mask = ~({T_WORD_W{1'b1}} << (p1_next_cells_reg * OUT_W));
+  wire [PAIR_CELLS*OUT_W-1:0] even_cells = {{T_WORD_W{1'b0}}, p1_words[0+:T_WORD_W] & even_mask};
+  wire [PAIR_CELLS*OUT_W-1:0] odd_cells = {
+    {T_WORD_W{1'b0}}, p1_words[T_WORD_W+:T_WORD_W] & odd_mask
+  };
+
+  always @(posedge clk) begin
     if (p1_valid_reg) begin
-      word_reg <= tslot_rd_data[p1_slot_reg];
-      word_cells_reg <= p1_cells_reg;
-      word_final_reg <= p1_final_reg;
-      word_ctx_reg <= p1_ctx_reg;
+      pair_reg <= even_cells | (odd_cells << (p1_cells_reg * OUT_W));
+      pair_cells_reg <= p1_count;
+      pair_final_reg <= p1_final_reg;
+      pair_ctx_reg <= p1_ctx_reg;
     end
   end
 
@@ -464,11 +532,14 @@ module tsr_det_output (
       buf_count_reg <= {BUF_COUNT_W{1'b0}};
       buf_final_reg <= 1'b0;
     end else begin
-      if (word_valid_reg || load) begin
-        buf_reg <= load ? buf_load : buf_hold;
-        buf_count_reg <= load ? count_load : count_hold;
+      if (load_last) begin
+        buf_reg <= {BUF_CELLS * OUT_W{1'b0}};
+        buf_count_reg <= {BUF_COUNT_W{1'b0}};
+      end else if (pair_valid_reg || load_full) begin
+        buf_reg <= buf_next;
+        buf_count_reg <= count_next;
       end
-      if (word_valid_reg && word_final_reg) begin
+      if (pair_valid_reg && pair_final_reg) begin
         buf_final_reg <= 1'b1;
       end else if (load_last) begin
         buf_final_reg <= 1'b0;
@@ -477,32 +548,48 @@ module tsr_det_output (
   end
 
   always @(posedge clk) begin
-    if (word_valid_reg) begin
-      buf_ctx_reg <= word_ctx_reg;
+    if (pair_valid_reg) begin
+      buf_ctx_reg <= pair_ctx_reg;
     end
   end
 
-  // Output register; m_axis_tready only enables it
+  // Output queue: the output register and one skid entry behind it. m_axis_tready only
+  // enables the output register and picks where a queued beat goes.
   always @(posedge clk) begin
     if (!rst_n) begin
       out_valid_reg  <= 1'b0;
       out_last_reg   <= 1'b0;
       out_user_reg   <= 1'b0;
+      skid_valid_reg <= 1'b0;
       first_beat_reg <= 1'b1;
-    end else if (out_free) begin
-      out_valid_reg <= load;
+    end else begin
+      if (out_free) begin
+        out_valid_reg <= skid_valid_reg || load;
+        if (skid_valid_reg) begin
+          out_last_reg <= skid_last_reg;
+          out_user_reg <= skid_user_reg;
+        end else if (load) begin
+          out_last_reg <= beat_last;
+          out_user_reg <= first_beat_reg;
+        end
+      end
+      skid_valid_reg <= skid_valid_reg ? !out_free : load && !out_free;
       if (load) begin
-        out_last_reg   <= beat_last;
-        out_user_reg   <= first_beat_reg;
         first_beat_reg <= beat_last;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (load) begin
-      out_data_reg <= {4'd0, buf_reg[BEAT_CELLS*OUT_W-1:0]};
-      out_ctx_reg  <= buf_ctx_reg;
+    if (out_free && (skid_valid_reg || load)) begin
+      out_data_reg <= skid_valid_reg ? skid_data_reg : beat_data;
+      out_ctx_reg  <= skid_valid_reg ? skid_ctx_reg : buf_ctx_reg;
+    end
+    if (load && !out_free) begin
+      skid_data_reg <= beat_data;
+      skid_last_reg <= beat_last;
+      skid_user_reg <= first_beat_reg;
+      skid_ctx_reg  <= buf_ctx_reg;
     end
   end
 

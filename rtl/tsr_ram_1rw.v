@@ -127,31 +127,22 @@ module tsr_ram_1rw #(
       end
 
       assign rd_data = part_rd_data[rd_part_reg*32+:32];
-    end else if (DEPTH == 256 && WIDTH == 40) begin : g_ram256x40
-      // Two macros side by side; the upper one holds bits 39:32
-      wire [31:0] high_rd_data;
-      wire [31:0] high_wr_data = {24'd0, wr_data[39:32]};
-      wire [23:0] unused_high_rd_data = high_rd_data[31:8];
+    end else if (DEPTH == 128 && WIDTH == 40) begin : g_ram128x40
+      // The macro's bits 63:40 are written as zero and never read
+      wire [63:0] macro_rd_data;
+      wire [63:0] macro_wr_data = {24'd0, wr_data};
+      wire [23:0] unused_macro_rd_data = macro_rd_data[63:40];
 
-      fakeram7_256x32 u_macro_low (
+      fakeram7_128x64 u_macro (
           .clk(clk),
           .ce_in(ce),
           .we_in(we),
           .addr_in(addr),
-          .wd_in(wr_data[31:0]),
-          .rd_out(rd_data[31:0])
+          .wd_in(macro_wr_data),
+          .rd_out(macro_rd_data)
       );
 
-      fakeram7_256x32 u_macro_high (
-          .clk(clk),
-          .ce_in(ce),
-          .we_in(we),
-          .addr_in(addr),
-          .wd_in(high_wr_data),
-          .rd_out(high_rd_data)
-      );
-
-      assign rd_data[39:32] = high_rd_data[7:0];
+      assign rd_data = macro_rd_data[39:0];
     end else if (DEPTH == 2048 && WIDTH == 108) begin : g_ram2048x39
       // Three macros side by side with 36 bits in each; their top three bits are written 0
       localparam PARTS = 3;
