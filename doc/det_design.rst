@@ -46,7 +46,7 @@ ring                slots  RAM a slot             word                       add
 raw                 4 x 2  128 x 64 (one macro)   eight samples of one row   row bit 1 in [6], word in [5:0]
 z                   8      512 x 32 (two macros)  one stripe column          column
 LLR, one a stage    5      512 x 32 (two macros)  one stripe column          column
-output transpose    2      256 x 40 (two macros)  eight 5-bit LLRs of a row  row in [7:6], word in [5:0]
+output transpose    2 x 2  128 x 40 (one macro)   eight 5-bit LLRs of a row  row in [6:5], word / 2 in [4:0]
 ==================  =====  =====================  =========================  ================================
 
 Raw slot p has two banks, 2p for the even rows of its stripe and 2p + 1 for the odd rows, so the raw ring has eight banks numbered 0 to 7. Word w of a row holds columns 8w to 8w + 7, column 8w + k in bits [8k+7:8k]; columns past W - 1 are written as zero. A stripe column word holds row i of the stripe (row 4k + i) in bits [8i+7:8i]. Rows of a partial last stripe past H - 1 are never read, because every unit treats them as outside the page.
@@ -122,3 +122,18 @@ output           the LLRs of stripe k in ring S of the page, and the page is the
 ===============  ================================================================================================
 
 Stages past a page's S skip that page. The output counts as taking the oldest page not yet sent until all of that page's stripes have been started on it, so it can be started on the next page's stripes while the last beat of the page before waits for its close or for room in the status FIFO. A unit has at most four stripes started and not yet done, and the sequencer decides a start from registered slot states and issues it in the following cycle. A slot is released when its last reader is done with it: a raw slot when the equalizer has read stripe k+1 (or the page's last stripe), a z slot when the page's last stage has read it, an LLR slot of ring s when stage s+1 has read stripe k+1 (or the page's last stripe), or when the output has read it for a page that ends at stage s.
+
+Output unit
+-----------
+
+The output reads a stripe from the LLR ring of the page's last stage one column a cycle, scales and saturates it with the page's gain, and gathers eight columns in a 4 x 8 register block. Each full block (or the stripe's short last one) goes into a two-entry group FIFO and is written into the stripe's transposition slot as four row words, one a cycle. Cells past the end of a row are written as zero. A slot is full once the stripe's last group is written, and only then does the packer read it, so a stripe never leaves before it has been produced in full.
+
+Each of the two slots has two banks, and each bank is a 128 x 40 tsr_ram_1rw that the wrapper maps onto one fakeram7_128x64 with bits 63:40 unused. With n = ceil(W / 8) words a row, word w of row r is word r n + w of the stripe's raster order. It goes to the bank given by the parity of that index, at address {r, w / 2}. Two consecutive words of the raster order are therefore always in different banks, also where a row's tail word meets word 0 of the next row. With W = 33 (n = 5), for example, row 0 fills banks 0, 1, 0, 1, 0 and row 1 starts in bank 1.
+
+The packer reads a full slot two raster words a cycle, the even one from bank 0 and the odd one from bank 1, and sends 9 to 16 cells down its pipeline. A stripe of R rows takes ceil(R n / 2) reads, and a partial last stripe with R and n both odd ends on one word, for which bank 1 is not enabled. A full stripe averages 2 W / n cells a read, which is 13.2 at W = 33 and more for every other width, so the packer outruns the twelve cells a beat needs. A partial last stripe of one row can average less (11 at W = 33), and the cells that the buffer already holds carry it. The read data is packed into a 16-cell pair register in the next cycle and appended to the cell buffer in the cycle after, so a read reaches the buffer three cycles after it issues.
+
+The cell buffer holds 56 cells, oldest first, and feeds a two-beat output queue: the output register and one skid entry behind it. A beat of the twelve oldest cells enters the queue whenever the buffer holds twelve cells (or the page's last ones) and the skid entry is free. The packer issues a read while the buffer's count plus the cells in flight stays at or below 40, or 52 in a cycle in which a full beat leaves for the queue. The room check and the queueing of a full beat use registers only, so m_axis_tready does not reach the packer or the transposition RAM pins. It only enables the output register and sends a queued beat to the skid entry when the output register is held. The page's last beat clears the buffer instead of shifting it, which keeps ctx_closed and status_full off the buffer's long paths. Because a read takes three cycles to arrive, the buffer must carry the output over every read that the room check holds back. We sized it with an exhaustive search of this loop over every m_axis_tready pattern and every stripe arrival time, for W from 32 to 384 and H from 4 to 16: at 52 cells a beat could still miss its cycle at W = 33, and at 56 none did.
+
+Inside a stripe, the output then offers a new beat in the cycle after each transfer. It waits only before the beat that holds a stripe's first cell, until the packer reaches that stripe, and before the page's last beat. That beat enters the queue only once the input has closed the page and the status FIFO has room, and the page's status is pushed when it transfers. The packer does not start the next page before the last beat has entered the queue, so the buffer holds one page at a time.
+
+A page costs 4 n ceil(H / 4) transposition writes, because every group writes all four rows, and H n reads, one enable for each word read. The output's bound checker asserts the bank and address of every access, that the packer reads each full slot in raster order, two words at a time, that the buffer never takes more than 56 cells, and the rate above at the unit's port.
