@@ -105,7 +105,7 @@ Formal proofs
 
 For the decoder, ``make formal`` runs six SymbiYosys proofs, all of them unbounded: bank freedom of the frame store with four, two and one engines (PDR), the pair banks and write order of the input unit (k-induction, depth 8), dispatch once and the barrier of the scheduler with four and one engines (k-induction, depth 8), the status FIFO against an ideal queue (PDR), the job queue's order and ownership through one watched job (k-induction, depth 4), and the scheduler's progress, every half-iteration and frame ending within the cycle budget at every cap and with aborts at any cycle (k-induction, depth 2). The document "Formal proofs" in dv/formal gives each proof's assumptions, its run time and the deliberate breaks that made it fail.
 
-For the read detector, it runs det_seq_rings, which checks ring ownership and bank freedom in the sequencer among abstract units that follow the stripe handshake. A unit is started on a ring slot only when the slot holds the complete stripe it wants, a writer takes a slot only when no started stripe holds it and every read of its stripe is done, and at most one unit can reach a slot's RAM in a cycle. The proof holds without a bound, by 1-induction from lemmas on the page order that det_seq_order proves, on a reduced configuration (pages of up to 32 rows, four z slots and four slots in each LLR ring). The concurrent twin of the proof runs in every detector simulation for every slot, and it also checks that the real units access only the stripes the proof's unit model allows. det_equalizer_banks proves, by 1-induction for W from 8 to 384, that the equalizer's eight raw reads of a cycle use eight banks inside the page. Bank freedom inside the other units is left to the ring checker in simulation. The output's two transposition RAMs are single-port and lie outside the rings, so the output's checker covers them: a slot is never written and read in one cycle, and each chip enable is high exactly on a write while the slot is being filled or a read while it is full, and low in reset.
+For the read detector, it runs det_seq_rings, which checks ring ownership and bank freedom in the sequencer among abstract units that follow the stripe handshake. A unit is started on a ring slot only when the slot holds the complete stripe it wants, a writer takes a slot only when no started stripe holds it and every read of its stripe is done, and at most one unit can reach a slot's RAM in a cycle. The proof holds without a bound, by 1-induction from lemmas on the page order that det_seq_order proves, on a reduced configuration (pages of up to 32 rows, four z slots and four slots in each LLR ring). The concurrent twin of the proof runs in every detector simulation for every slot, and it also checks that the real units access only the stripes the proof's unit model allows. det_equalizer_banks proves, by 1-induction for W from 8 to 384, that the equalizer's eight raw reads of a cycle use eight banks inside the page. Bank freedom inside the other units is left to the ring checker in simulation. The output's four transposition RAMs (two banks in each of two slots) are single-port and lie outside the rings, so the output's checker covers them: a slot is never written and read in one cycle, each chip enable is high exactly on a write to its bank while the slot is being filled or a read while it is full, and low in reset, and every access uses the bank and address of its word.
 
 Mutants
 -------
