@@ -239,7 +239,7 @@ pnr-retry: $(addprefix pnr-,$(PNR_RETRY_UNITS))
 	  echo "pnr-retry: $$passed passed, $$((total - passed)) failed"; test $$passed -eq $$total
 
 # Gate-level simulation of the synthesized netlists: reset from X and five top-level cases of the
-# decoder, reset from X and one page of the read detector, reset from X and eight cases of the retry
+# decoder, reset from X and one page of the read detector, reset from X and nine cases of the retry
 # engine (see dv/gate)
 GATESIM_DIR := $(BUILD)/gatesim
 GATESIM_NETLIST ?= $(SYNTH_DIR)/$(TOP).v
@@ -248,7 +248,7 @@ GATESIM_DET_NETLIST ?= $(SYNTH_DIR)/$(DET_TOP).v
 GATESIM_DET_CASES ?= det_h63
 GATESIM_RETRY_NETLIST ?= $(SYNTH_DIR)/$(RETRY_TOP).v
 GATESIM_RETRY_CASES ?= retry_combine_readout retry_dr12_during_page retry_err_early_tlast retry_cells_24576 \
-  retry_two_slots retry_random_s2_a retry_reset_pass retry_err_status_full
+  retry_two_slots retry_random_s2_a retry_reset_pass retry_err_status_full retry_abort_forgive_meet
 SYNTH_SOURCES := $(shell grep '^rtl/' $(RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 DET_SYNTH_SOURCES := $(shell grep '^rtl/' $(DET_RTL_F)) $(wildcard rtl/*.vh) $(SDC)
 RETRY_SYNTH_SOURCES := $(shell grep '^rtl/' $(RETRY_RTL_F)) $(wildcard rtl/*.vh) $(SDC)
