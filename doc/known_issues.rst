@@ -18,11 +18,11 @@ two detector mutants waived         two of the read detector's mutant rows (M50 
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
 detector stall checks               the interface gives no bound on how soon the output sends a stripe once the last stage has written it, or a page's last beat once the input has closed the page. The stall monitor takes these bounds from the architecture and the latency seen in the cases (W + 16 cycles after the stripe's wr_done, W + 8 after the beat that opened the stripe before, two cycles after the close), so a slower design that still met the interface would fail them. After the last stripe of a page that stays open (tlast late or lost) the monitor requires s_axis_tready high until the page closes, as the interface states. Between two beats inside a stripe with m_axis_tready low in any cycle between them the output's rate is not checked
 detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (see "Formal proofs", section "Run times")
-detector top at one stage           make pnr lays out the read detector's top with one stage (173,653 cells, 38 macros) instead of three (460,236 cells, 58 macros), because the full top is past the time and memory that the flow has on the build machine. Stages 2 and 3 are laid out only as tsr_det_stage, and the full top's floorplan, clock tree, port slack and final DRC check have not been measured
+detector top at one stage           make pnr lays out the read detector's top with one stage (173,653 cells, 38 macros) instead of three (462,269 cells, 58 macros), because the full top is past the time and memory that the flow has on the build machine. Stages 2 and 3 are laid out only as tsr_det_stage, and the full top's floorplan, clock tree, port slack and final DRC check have not been measured
 detector one-stage top proof        the proof of the flat routed one-stage top gave no answer in four runs, so make pnr proves it by units: each unit against its RTL in two steps through its synthesized module, and the top's own logic with the units as black boxes (Layout, section Proof by units). The output unit's first step lets the LLR word that its RTL leaves open on some paths take any value. For the top's proof, 152 unit input bits that the units do not read and that layout left without a driver are connected to their drivers in the synthesized netlist. The full top with three stages has no proof after layout
 detector paths through from ports   in the detector, rst_n reaches s_axis_tready, irq, m_axis_tvalid and s_apb_pready through logic, and psel, penable and pwrite reach s_apb_pslverr. Such a path pays the spread of the clock tree's arrivals (229 ps in the one-stage top), and s_apb_penable to s_apb_pslverr is the one-stage top's worst setup path, with 11.0 ps at WC. The full top's tree is larger, and an integrator must budget these paths
 detector gate-level checks          make gatesim runs the detector's reset test and one page (det_h63) on the synthesized netlist of the full detector, checked at the ports only. The stage LLR monitors, the stall monitor, the RAM probes and the bound checkers look inside the RTL and are left out, and no case with a block reset, a stream error or a full status FIFO runs on the netlist. No routed netlist of the detector is simulated
-detector row detector area          the twelve row detectors are most of the detector (460,236 cells and 94,522 registers in make synth). Each history slot keeps the sample, its marks and a one-bit page-context index, from which the taps and the weight are read. A smaller metric store needs a third backward unit, which saves little
+detector row detector area          the twelve row detectors are most of the detector (462,269 cells and 94,759 registers in make synth). Each history slot keeps the sample, its marks and a one-bit page-context index, from which the taps and the weight are read. A smaller metric store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
 retry mutants equivalent            three of the retry engine's fifteen mutant rows (M58, M62 and M63) are equivalent at the ports, each proved so by eqy or SymbiYosys in its row, where the closure of the block aimed at one at most. M58 changes a wire that drives nothing, M62 the reset value of a register that every job loads before it is read, and M63 the load enable of output data registers that are read only while their valid bit is set. The draw stands as the table's rules require
 retry accuracy margin               the retry engine's sign errors after three passes are 1.061, 1.080 and 1.128 times those of the floating-point sum at 0, 1.5 and 3.0 dB Es/N0 (make accuracy). At 3.5 dB the ratio was 1.21 to 1.28 on other seeds, because at a gain of 43 every sum of magnitude 2 or less leaves as 0, which the count takes for bit 0. The sums before the output gain stay within 1.04 of the floating-point sum
@@ -30,6 +30,6 @@ retry gain figure                   at 4.5 dB one pass leaves 71 of 100 frames u
 retry access in reset               in the first cycle of a reset a beat already in the datapath or a prefetch can still read or write a buffer, because the valid registers clear only at that edge. It costs nothing, because a reset empties every slot
 retry idle register probe           the probe of make test that counts register changes in the idle window lists each unit's registers by hand, so a register added to a unit later is watched only once it is added to the probe
 retry proof assumptions             the retry engine's page and sequencer proofs assume that the job queue holds only accepted submits and that the ABORT and FORGIVE requests keep the spacing of their register writes (a FORGIVE written right after an ABORT comes in the cycle after the abort request, any other two requests at least two cycles apart), which the host interface does and its checker asserts in simulation, but no proof covers. The sequencer and datapath equivalence proofs of the mutant rows start from reset and run at two slots only
-retry gate-level checks             make gatesim runs the retry engine's reset test and eight cases on the synthesized netlist with two slots, checked at the ports and the RAM macro pins. The bound checkers and the idle register probe look inside the RTL and are left out, and the cases with random start values or other slot counts do not run on the netlist
+retry gate-level checks             make gatesim runs the retry engine's reset test and nine cases on the synthesized netlist with two slots, checked at the ports and the RAM macro pins. The bound checkers and the idle register probe look inside the RTL and are left out, and the cases with random start values or other slot counts do not run on the netlist
 CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. It generates each case once, compiles each simulator testbench once and reuses one Verilator build of tb_top for the smoke set and for coverage. A run of .ci/run on a clean clone of the released tree took 984 s in make ci against the ten minutes aimed at, mostly in the two Verilator builds that hold the whole decoder (tb_top and the chained testbench, which now also holds the read detector and the retry engine). The times of each target are in the verification plan, section Continuous integration
 ==================================  ==============================================================

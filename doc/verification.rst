@@ -343,7 +343,7 @@ formal proofs      the ownership map, buffer access, commit rules and  propertie
 mutants            that the named cases fail on each planted fault     the tests above
 coverage           lines, branches and the cover points below          the targets of the specification
 gate level         the synthesized netlist from unknown values and     the bit-exact model
-                   eight top-level cases (Gate-level simulation)
+                   nine top-level cases (Gate-level simulation)
 =================  ==================================================  ============================================
 
 Top-level cases
