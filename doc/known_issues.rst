@@ -18,9 +18,9 @@ two detector mutants waived         two of the read detector's mutant rows (M50 
 detector mutant M36 proof scope     the equivalence proof of M36 compares s_apb_prdata only in access phases and job_data only while job_valid is high. Outside an access phase after an idle cycle the mutant drives the OR of the registers on s_apb_prdata, which APB does not sample
 detector stall checks               the interface gives no bound on how soon the output sends a stripe once the last stage has written it, or a page's last beat once the input has closed the page. The stall monitor takes these bounds from the architecture and the latency seen in the cases (W + 16 cycles after the stripe's wr_done, W + 8 after the beat that opened the stripe before, two cycles after the close), so a slower design that still met the interface would fail them. After the last stripe of a page that stays open (tlast late or lost) the monitor requires s_axis_tready high until the page closes, as the interface states. Between two beats inside a stripe with m_axis_tready low in any cycle between them the output's rate is not checked
 detector ring proof scope           the formal proofs of the detector's ring slots hold without a bound, but on a reduced configuration (a 3-bit stripe index, four z slots and four in each LLR ring) and among abstract units. The sequencer's slot logic is the same for any slot count, but the full counts (eight z slots, five in each LLR ring) are not proven. Unit-internal bank freedom is proven for the equalizer only, and left to the ring checker in simulation for the other units. Two of the fifteen detector proof tasks (the z and LLR slot groups) take 63 and 71 s of CPU time, above the 60 s aimed at, and the detector's set took 4 minutes at four proofs at once on the loaded build machine, against the 3 minutes aimed at (see "Formal proofs", section "Run times")
-detector top at one stage           make pnr lays out the read detector's top with one stage (173,653 cells, 38 macros) instead of three (462,269 cells, 58 macros), because the full top is past the time and memory that the flow has on the build machine. Stages 2 and 3 are laid out only as tsr_det_stage, and the full top's floorplan, clock tree, port slack and final DRC check have not been measured
+detector top at one stage           make pnr lays out the read detector's top with one stage (175,914 cells, 38 macros) instead of three (462,269 cells, 58 macros), because the full top is past the time and memory that the flow has on the build machine. Stages 2 and 3 are laid out only as tsr_det_stage, and the full top's floorplan, clock tree, port slack and final DRC check have not been measured
 detector one-stage top proof        the proof of the flat routed one-stage top gave no answer in four runs, so make pnr proves it by units: each unit against its RTL in two steps through its synthesized module, and the top's own logic with the units as black boxes (Layout, section Proof by units). The output unit's first step lets the LLR word that its RTL leaves open on some paths take any value. For the top's proof, 152 unit input bits that the units do not read and that layout left without a driver are connected to their drivers in the synthesized netlist. The full top with three stages has no proof after layout
-detector paths through from ports   in the detector, rst_n reaches s_axis_tready, irq, m_axis_tvalid and s_apb_pready through logic, and psel, penable and pwrite reach s_apb_pslverr. Such a path pays the spread of the clock tree's arrivals (229 ps in the one-stage top), and s_apb_penable to s_apb_pslverr is the one-stage top's worst setup path, with 11.0 ps at WC. The full top's tree is larger, and an integrator must budget these paths
+detector paths through from ports   in the detector, rst_n reaches s_axis_tready, irq, m_axis_tvalid and s_apb_pready through logic, and psel, penable and pwrite reach s_apb_pslverr. Such a path pays the spread of the clock tree's arrivals (229 ps in the one-stage top), and s_apb_penable to s_apb_pslverr is the one-stage top's worst setup path, with 8.0 ps at WC. The full top's tree is larger, and an integrator must budget these paths
 detector gate-level checks          make gatesim runs the detector's reset test and one page (det_h63) on the synthesized netlist of the full detector, checked at the ports only. The stage LLR monitors, the stall monitor, the RAM probes and the bound checkers look inside the RTL and are left out, and no case with a block reset, a stream error or a full status FIFO runs on the netlist. No routed netlist of the detector is simulated
 detector row detector area          the twelve row detectors are most of the detector (462,269 cells and 94,759 registers in make synth). Each history slot keeps the sample, its marks and a one-bit page-context index, from which the taps and the weight are read. A smaller metric store needs a third backward unit, which saves little
 detector narrow tall pages          at W = 32 a stripe takes about 51 cycles instead of W + 4, because the row detectors' 72-cycle latency spans several stripe periods and the five-slot LLR rings then fill. The architecture's figures cover W = 378 only, where the latency is hidden
