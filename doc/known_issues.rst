@@ -31,5 +31,7 @@ retry access in reset               in the first cycle of a reset a beat already
 retry idle register probe           the probe of make test that counts register changes in the idle window lists each unit's registers by hand, so a register added to a unit later is watched only once it is added to the probe
 retry proof assumptions             the retry engine's page and sequencer proofs assume that the job queue holds only accepted submits and that the ABORT and FORGIVE requests keep the spacing of their register writes (a FORGIVE written right after an ABORT comes in the cycle after the abort request, any other two requests at least two cycles apart), which the host interface does and its checker asserts in simulation, but no proof covers. The sequencer and datapath equivalence proofs of the mutant rows start from reset and run at two slots only
 retry gate-level checks             make gatesim runs the retry engine's reset test and nine cases on the synthesized netlist with two slots, checked at the ports and the RAM macro pins. The bound checkers and the idle register probe look inside the RTL and are left out, and the cases with random start values or other slot counts do not run on the netlist
+retry synthesis margin              make synth meets 480 MHz on the retry engine with 3 ps to spare by its estimate of the layout, on a datapath path through the pass weight's multiply. Other syntheses of the same RTL gave 38 and 50 ps, because synthesis trades spare time for area, and the layout of the top keeps 254.8 ps on its worst register path, but the thin estimate has not been looked into further
+testbench error print limit         a failing case prints only its first 50 errors and the runner shows the first, so a second failing check can hide behind many errors of one kind. The case still fails, but the second fault shows only once the first is mended
 CI time                             make ci runs its targets one after another, each on every core, so that no time-out depends on load. It generates each case once, compiles each simulator testbench once and reuses one Verilator build of tb_top for the smoke set and for coverage. A run of .ci/run on a clean clone took 1,552 s in make ci, beside a layout run, against the ten minutes aimed at, mostly in the two Verilator builds that hold the whole decoder (tb_top and the chained testbench, which now also holds the read detector and the retry engine). The times of each target are in the verification plan, section Continuous integration
 ==================================  ==============================================================
